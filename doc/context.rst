@@ -241,7 +241,7 @@ t0 + R + 1. The write takes place at the write offset W when the unit raises
 Segment    Read offset  Write offset      Rows          Storage
 =========  ===========  ================  ============  =======================
 TIM        0 (ph 0)     38 (ph 2)         Channels      single-port RAM
-CAR        1            52                Channels      flops
+CAR        1 (ph 1)     52 (ph 0)         Channels      single-port RAM
 AGC        12           34                Channels      flops
 EQ         22 (ph 2)    51 (ph 3)         Channels      single-port RAM
 COEF       23 (ph 3)    32, 33 (ph 0,1)   2 Channels    single-port RAM
@@ -342,10 +342,11 @@ Array          Size                     Implementation
 sample banks   4 x 128 x 24             flops, one-read one-write
 TIM            16 x ``TimW``            ``fakeram7_64x256`` when over 4,096
 EQ             16 x ``EqW``             ``fakeram7_64x256`` when over 4,096
+CAR            16 x ``CarW``            ``fakeram7_64x256`` when over 4,096
 COEF           32 x ``CoefRowW``        ``fakeram7_64x256``, 8 macros for
                                         1,920 bits
-AGC, CAR,      16 x width               flops
-SLC, SUP
+AGC, SLC,      16 x width               flops
+SUP
 queues         128 x 40                 ``fakeregfile_128x64``
 =============  =======================  =====================================
 

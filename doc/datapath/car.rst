@@ -32,6 +32,7 @@ Link                   Module   Cycle       Content
 ``mixwin`` (on time)   mixer    TMixOn      mixed window, output
 ``need``               mixer    TNeed       samples consumed by the symbol, input
 ``coarse``             both     TCoarse     coarse frequency of the next symbol
+``mode``               loop     any         restart pulses of the context unit, input
 ``seg`` read           loop     TCarRd+1    CAR segment of the channel, input
 ``gate``               loop     TGate       freeze of the slot, input
 ``eqout``              loop     TEqOut      FFE output z and DFE output d, input
@@ -102,9 +103,10 @@ channel's next symbol on. Both reset values are 0.
 Channel Context
 ~~~~~~~~~~~~~~~
 
-The loop keeps five words per channel in its context segment. The following
-table gives the layout of ``car_ctx_t`` from the least significant bit up.
-Every word is 0 after reset and on a slot with ``init`` set.
+The loop keeps its words and the states of the frequency and phase-jump
+detectors in its context segment. The following table gives the layout of
+``car_ctx_t`` from the least significant bit up. Every field is 0 after reset
+and on a slot with ``init`` set.
 
 ================  ====  ======  =====================================================
 Field             Bits  Signed  Meaning
@@ -114,10 +116,17 @@ Field             Bits  Signed  Meaning
 ``coarse``        32    yes     coarse frequency, cycles per sample at 2^-32
 ``save_fine``     32    yes     saved integrator
 ``save_coarse``   32    yes     saved coarse frequency
+``slope``         24    yes     DCO slope S, cycles per symbol per symbol at 2^-32
+``jump_seen``     1     no      ``phase_jump`` of the channel's previous symbol
+``jump_dir``      1     no      ``phase_dir`` of the channel's previous symbol
+``fd``            177   mixed   frequency detector state ``fd_state_t``
+``jump``          274   mixed   phase-jump detector state ``jump_state_t``
 ================  ====  ======  =====================================================
 
-The segment is 152 bits wide. The mixer's f_c of the channel is always the
-``coarse`` field rounded to 24 bits, because both are written in every slot.
+The segment is 629 bits wide (``CarCtxW``), so the context store holds it in
+macros. The mixer's f_c of the channel is always the ``coarse`` field rounded
+to 24 bits plus the sweep offset of the slot that wrote it, because both are
+written in every slot.
 
 Symbol Start
 ~~~~~~~~~~~~
@@ -129,7 +138,8 @@ The segment is read at TCarRd. The symbol starts from phi0, I0 and F0:
 - otherwise: phi0 = ``phi``, I0 = ``integ``, F0 = ``coarse``.
 
 ``init`` takes precedence over ``restore``. A restore changes the mixer's f_c
-only through F1 below, from the next symbol on.
+only through F1 below, from the next symbol on. The slope and the detector
+states are taken as read on a restore.
 
 The slot holds its loop when the gate or the mode says so:
 
@@ -137,6 +147,30 @@ The slot holds its loop when the gate or the mode says so:
 
 where ``gate.freeze`` is sampled at TGate. The unused mode code 3 therefore
 acts as CAR_HOLD.
+
+Recovery Blocks
+~~~~~~~~~~~~~~~
+
+The frequency detector, the sweep control and the phase-jump detector of the
+recovery chapter are built into the carrier unit. Their controls and start
+cycles are given in the following table.
+
+==========  ========  =========================  ============================
+Block       Start     ``clear``                  ``hold``
+==========  ========  =========================  ============================
+fd          TY        ``init`` or not CAR_FD     ``gate.freeze``
+jump        TSlc + 2  ``init`` or not CAR_DD     ``gate.freeze``
+sweep       TCarRd+1  none                       none
+==========  ========  =========================  ============================
+
+The frequency detector takes y and the ``fd`` state read at TCarRd, and the
+jump detector takes pd of this symbol and the ``jump`` state. Both finish
+after TMet, so their results enter the segment at TCarWr and reach the loop
+and the metrics at the channel's next slot. The sweep control takes the
+channel, ``slot.mode.state``, ``cfg.sweep``, ``cfg.rate_ratio``, the
+``mode.restart`` pulses of the context unit, and the lock flag
+fd_lock0 = (``fd.count`` = 1024) of the state read, which is 0 on a slot
+with ``init`` set.
 
 Frequency Offload
 ~~~~~~~~~~~~~~~~~
@@ -214,16 +248,31 @@ Loop Filter and DCO
 The loop is proportional plus integral. With the gain fields of
 ``cfg.car_gain``, when hold is low:
 
-  I2 = swrap(I1 + rnd(256 ki_mant pd, ki_shift), 32)
+  u = swrap(rnd(256 ki_mant pd, ki_shift), 32)
+
+  I2 = swrap(I1 + u + f, 32)
 
   P = rnd(256 kp_mant pd, kp_shift)
 
-and when hold is high, I2 = I1 and P = 0. The DCO phase of the channel's next
-symbol is
+  S' = sat(S + asr(u + f - S, 6), 24)
+
+where f = 2^6 sat(F, 16) in CAR_FD, with F the ``freq`` field of the ``fd``
+state read at TCarRd, and f = 0 in every other mode. The frequency detector
+thus moves the integrator by 2^-10 of the measured offset per symbol, a time
+constant of about 1,024 symbols. S is the DCO slope of the recovery chapter,
+and u + f is the loop increment I2 - I1 of the symbol.
+
+When hold is high, P = 0 and S' = S, and the integrator coasts on the slope
+in CAR_DD:
+
+  I2 = swrap(I1 + S, 32) in CAR_DD,   I2 = I1 otherwise
+
+The DCO phase of the channel's next symbol is
 
   phi1 = wrap(phi0 + asr(I2, 8) + P, 24)
 
-so a held loop keeps turning at the frequency it had before the hold.
+so a held loop keeps turning at its frequency from before the hold, moved on
+by the slope in CAR_DD.
 
 Error Rotation
 ~~~~~~~~~~~~~~
@@ -240,22 +289,24 @@ the same (C, S) that derotated the symbol, and both errors are sent at TErr:
 Context Write and Outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-At TCarWr the segment is written with ``phi`` = phi1, ``integ`` = I2 and
-``coarse`` = F1. On a slot with ``save`` set, ``save_fine`` = I2 and
-``save_coarse`` = F1; otherwise both keep the values read at TCarRd (0 on a
-slot with ``init`` set).
+At TCarWr the segment is written with ``phi`` = phi1, ``integ`` = I2,
+``coarse`` = F1, ``slope`` = S', the next states of both detectors and their
+``phase_jump`` and ``phase_dir`` in ``jump_seen`` and ``jump_dir``. On a slot
+with ``save`` set, ``save_fine`` = I2 and ``save_coarse`` = F1; otherwise
+both keep the values read at TCarRd (0 on a slot with ``init`` set). The
+saved and stored coarse frequencies never include the sweep offset.
 
 The outputs to the other units are the following:
 
-- ``coarse.freq`` = swrap(rnd(F1, 8), 24) at TCoarse, in every slot,
+- ``coarse.freq`` = swrap(rnd(F1, 8) + ``sweep_off``, 24) at TCoarse, in
+  every slot,
 - ``met.car_freq`` = I1, the integrator after the offload and before the loop
   update, as a 32-bit two's complement word at TMet,
-- ``met.fd_lock``, ``met.phase_jump`` and ``met.phase_dir`` are 0.
+- ``met.fd_lock`` = fd_lock0, and ``met.phase_jump`` and ``met.phase_dir``
+  equal ``jump_seen`` and ``jump_dir`` of the segment read, at TMet.
 
-The frequency detector with its sweep control and the phase-jump correlator
-are not yet built. They will drive the three flags above, and the frequency
-detector will be selected in the phase detector next to the modes listed
-there.
+The three flags therefore describe the channel's previous symbol, one symbol
+later than the detectors raise them.
 
 Loop Presets
 ~~~~~~~~~~~~

@@ -15,12 +15,12 @@ because its position must survive the context init of a cold reacquisition.
 The last sections give the recovery rules of the sequencer (WARM and COLD,
 divergence, impulse freeze, band-edge check), which use these blocks.
 
-The three blocks are built and tested on their own (``dv/tb/rcv``), but the
-carrier unit of the current build does not instantiate them, and the
-sequencer of the current build implements only OFF, ACQUIRE, TRACK and
-LOCKED. This chapter is therefore the specification of work that is not yet in
-the engine, and the tests that will cover it are listed as planned in the
-test plan.
+The three blocks are built into the carrier unit, which the carrier chapter
+describes, and are tested on their own (``dv/tb/rcv``) and inside the carrier
+unit (``dv/tb/car``). The sequencer of the current build implements only OFF,
+ACQUIRE, TRACK and LOCKED. The sequencer rules of this chapter are therefore
+the specification of work that is not yet in the engine, and the tests that
+will cover it are listed as planned in the test plan.
 
 The operators of the Conventions section apply throughout. In addition,
 ``msb(x)`` is the position of the leading one of an unsigned x (bit 0 is
