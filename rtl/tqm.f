@@ -10,6 +10,7 @@ rtl/tim/tqm_tim_pkg.sv
 rtl/tim/tqm_mf_rom_pkg.sv
 rtl/agc/tqm_agc_pkg.sv
 rtl/eq/tqm_eq_pkg.sv
+rtl/car/tqm_rcv_pkg.sv
 rtl/car/tqm_car_pkg.sv
 rtl/car/tqm_sincos_rom_pkg.sv
 rtl/slc/tqm_slc_pkg.sv
@@ -73,6 +74,9 @@ rtl/car/tqm_car_mix.sv
 rtl/car/tqm_car_derot.sv
 rtl/car/tqm_car_pd.sv
 rtl/car/tqm_car_loop.sv
+rtl/car/tqm_car_fd.sv
+rtl/car/tqm_car_sweep.sv
+rtl/car/tqm_car_jump.sv
 rtl/car/tqm_car.sv
 
 // Slicer

@@ -4,6 +4,7 @@
 
 module tqm_car_chk
   import tqm_pkg::*;
+  import tqm_rcv_pkg::*;
   import tqm_car_pkg::*;
 (
     input logic                  clk,
@@ -22,8 +23,21 @@ module tqm_car_chk
     input logic                  wr_valid,
     input logic  [  CarCtxW-1:0] wr_data,
     input logic                  coarse_valid,
-    input logic  [PhaseAccW-1:0] coarse_freq
+    input logic  [PhaseAccW-1:0] coarse_freq,
+    input logic                  sweep_valid,
+    input logic                  fd_valid,
+    input logic                  jump_valid
 );
+
+  localparam int unsigned TSweepDone = TCarRd + 1 + LSweep;
+  localparam int unsigned TFdDone = TY + LFd;
+  localparam int unsigned TJumpDone = TSlc + 2 + LJump;
+
+  // Recovery results must be ready before the stage that takes them
+  initial begin
+    if (TSweepDone >= TCoarse) $error("sweep offset after TCoarse");
+    if (TFdDone >= TCarWr || TJumpDone >= TCarWr) $error("detector state after TCarWr");
+  end
 
   logic seen_q;
 
@@ -70,6 +84,20 @@ module tqm_car_chk
   a_coarse_only :
   assert property (coarse_valid |-> $past(slot_valid, TCoarse));
 
+  // Recovery blocks at their cycles
+  a_sweep_valid :
+  assert property (slot_valid |-> ##TSweepDone sweep_valid);
+  a_sweep_only :
+  assert property (sweep_valid |-> $past(slot_valid, TSweepDone));
+  a_fd_valid :
+  assert property (slot_valid |-> ##TFdDone fd_valid);
+  a_fd_only :
+  assert property (fd_valid |-> $past(slot_valid, TFdDone));
+  a_jump_valid :
+  assert property (slot_valid |-> ##TJumpDone jump_valid);
+  a_jump_only :
+  assert property (jump_valid |-> $past(slot_valid, TJumpDone));
+
   // Known data
   a_y_known :
   assert property (y_valid |-> !$isunknown(y_data));
@@ -99,5 +127,8 @@ bind tqm_car tqm_car_chk u_car_chk (
     .wr_valid    (seg.wr_valid),
     .wr_data     (seg.wr_data),
     .coarse_valid(coarse.valid),
-    .coarse_freq (coarse.freq)
+    .coarse_freq (coarse.freq),
+    .sweep_valid (sweep_valid),
+    .fd_valid    (fd_valid),
+    .jump_valid  (jump_valid)
 );

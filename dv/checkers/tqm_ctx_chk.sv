@@ -45,7 +45,8 @@ module tqm_ctx_chk
   localparam int unsigned NumSeg = 6;
   localparam int unsigned SegRd[NumSeg] = '{TTimRd, TAgcRd, TEqRd, TCarRd, TSlcRd, TSupRd};
   localparam int unsigned SegWr[NumSeg] = '{TTimWr, TAgcWr, TEqWr, TCarWr, TSlcWr, TSupWr};
-  localparam bit SegRam[NumSeg] = '{1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0};
+  // CAR fills macros because its row holds the detector states
+  localparam bit SegRam[NumSeg] = '{1'b1, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0};
 
   // ---------------------------------------------------------------------------
   // Static timeline rules

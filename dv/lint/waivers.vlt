@@ -8,6 +8,7 @@
 // The package holds the constants of every unit, so any one build leaves
 // some of them unread.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/tqm_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/car/tqm_rcv_pkg.sv"
 
 // Fixed-cycle strobes
 // These valid strobes are read by the bound checkers only, because their

@@ -4,11 +4,13 @@
 
 module tqm_car
   import tqm_pkg::*;
+  import tqm_rcv_pkg::*;
   import tqm_car_pkg::*;
 (
     input logic             clk,
     input logic             rst_n,
           tqm_slot_if.dst   slot,
+          tqm_mode_if.car   mode,
           tqm_seg_if.unit   seg,
           tqm_eqout_if.dst  eqout,
           tqm_cplx_if.src   y,
@@ -26,8 +28,20 @@ module tqm_car
   localparam int unsigned TCoarseUp = THold + 4;
   localparam int unsigned TPhi = TEqOut - 2;
   localparam int unsigned TStep = TCarWr - 2;
+  localparam int unsigned TFdTerm = TLoad + 1;
+  localparam int unsigned TSweepOut = TLoad + LSweep;
+  localparam int unsigned TBase = TInteg + 2;
+  localparam int unsigned TMixRound = TCoarseUp + 1;
+  localparam int unsigned TMix = TCoarseUp + 2;
+  localparam int unsigned TPd = TSlc + 2;
 
   localparam int unsigned SLoad = stage_at(TLoad);
+  localparam int unsigned SFdTerm = stage_at(TFdTerm);
+  localparam int unsigned SSweepOut = stage_at(TSweepOut);
+  localparam int unsigned SBase = stage_at(TBase);
+  localparam int unsigned SMixRound = stage_at(TMixRound);
+  localparam int unsigned SMix = stage_at(TMix);
+  localparam int unsigned SPd = stage_at(TPd);
   localparam int unsigned SHold = stage_at(THold);
   localparam int unsigned SInteg = stage_at(TInteg);
   localparam int unsigned SCoarseUp = stage_at(TCoarseUp);
@@ -43,19 +57,32 @@ module tqm_car
   localparam int unsigned OffProdW = MulW + RateW;
   localparam int unsigned OffRound = 1 << (MulW - 1);
   localparam logic signed [CoarseW-1:0] MixRound = 1 << (CoarseFracW - 1);
+  localparam logic signed [FdFreqW-1:0] FdErrMax = (1 << (FdErrW - 1)) - 1;
+  localparam logic signed [FdFreqW-1:0] FdErrMin = -(1 << (FdErrW - 1));
+  localparam logic signed [SlopeW-1:0] SlopeMax = (1 << (SlopeW - 1)) - 1;
+  localparam logic signed [SlopeW-1:0] SlopeMin = -(1 << (SlopeW - 1));
 
   typedef struct packed {
-    logic              valid;
-    logic              init;
-    logic              save;
-    logic              restore;
-    car_mode_e         mode;
-    cfg_car_gain_t     gain;
-    logic [ShiftW-1:0] offload_shift;
-    logic [RateW-1:0]  rate_ratio;
-    qam_e              qam;
-    logic              hold;
-    car_ctx_t          ctx;
+    logic                        valid;
+    logic [ChW-1:0]              ch;
+    sup_state_e                  state;
+    cfg_sweep_t                  sweep;
+    logic                        freeze;
+    logic signed [FdTermW-1:0]   fd_term;
+    logic signed [PhaseAccW-1:0] sweep_off;
+    logic signed [FreqW-1:0]     base;
+    logic signed [FreqW-1:0]     bias;
+    logic [PhaseAccW-1:0]        mix;
+    logic                        init;
+    logic                        save;
+    logic                        restore;
+    car_mode_e                   mode;
+    cfg_car_gain_t               gain;
+    logic [ShiftW-1:0]           offload_shift;
+    logic [RateW-1:0]            rate_ratio;
+    qam_e                        qam;
+    logic                        hold;
+    car_ctx_t                    ctx;
   } car_stage_t;
 
   // ---------------------------------------------------------------------------
@@ -218,9 +245,63 @@ module tqm_car
   end
 
   // ---------------------------------------------------------------------------
+  // Sweep control
+  // ---------------------------------------------------------------------------
+  logic signed [PhaseAccW-1:0] sweep_off;
+  logic                        sweep_valid;
+
+  tqm_car_sweep u_sweep (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (stage_q[SLoad].valid && at_cycle(TLoad, phase_q)),
+      .ch        (stage_q[SLoad].ch),
+      .sup_state (stage_q[SLoad].state),
+      .fd_lock   (load_ctx.fd.count == FdCountW'(FdLockRun)),
+      .sweep     (stage_q[SLoad].sweep),
+      .rate_ratio(stage_q[SLoad].rate_ratio),
+      .restart   (mode.restart),
+      .out_valid (sweep_valid),
+      .sweep_off (sweep_off)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Integrator terms of the recovery paths
+  // ---------------------------------------------------------------------------
+  logic signed [  FdTermW-1:0] fd_term;
+  logic signed [    FreqW-1:0] base_term;
+  logic signed [    FreqW-1:0] bias_term;
+  logic        [PhaseAccW-1:0] mix_round_q;
+
+  // fd_err of the previous symbol, as the freq field of the state read
+  always_comb begin
+    if (stage_q[SFdTerm].ctx.fd.freq > FdErrMax) fd_term = FdTermW'(FdErrMax) <<< FdLoopShift;
+    else if (stage_q[SFdTerm].ctx.fd.freq < FdErrMin) fd_term = FdTermW'(FdErrMin) <<< FdLoopShift;
+    else fd_term = FdTermW'(stage_q[SFdTerm].ctx.fd.freq) <<< FdLoopShift;
+  end
+
+  // A frozen slot in CAR_DD coasts on the slope, and an active slot in CAR_FD
+  // adds the detector frequency.
+  always_comb begin
+    base_term = '0;
+    bias_term = '0;
+    if (stage_q[SBase].mode == CAR_DD && stage_q[SBase].hold) begin
+      base_term = FreqW'(stage_q[SBase].ctx.slope);
+    end
+    if (stage_q[SBase].mode == CAR_FD) begin
+      bias_term = FreqW'(stage_q[SBase].fd_term);
+      if (!stage_q[SBase].hold) base_term = FreqW'(stage_q[SBase].fd_term);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (at_cycle(TMixRound, phase_q)) begin
+      mix_round_q <= PhaseAccW'((stage_q[SMixRound].ctx.coarse + MixRound) >>> CoarseFracW);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Slot stages
   // ---------------------------------------------------------------------------
-
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -228,6 +309,15 @@ module tqm_car
     end else if (shift) begin
       stage_q[0] <= '{
           valid: slot.valid,
+          ch: slot.slot.ch,
+          state: slot.slot.mode.state,
+          sweep: slot.slot.cfg.sweep,
+          freeze: 1'b0,
+          fd_term: '0,
+          sweep_off: '0,
+          base: '0,
+          bias: '0,
+          mix: '0,
           init: slot.slot.init,
           save: slot.slot.save,
           restore: slot.slot.restore,
@@ -244,11 +334,21 @@ module tqm_car
       // Results that finish between two shifts are written into the stage
       // that holds their slot, so nothing else carries them.
       if (at_cycle(TLoad, phase_q)) stage_q[SLoad].ctx <= load_ctx;
-      if (at_cycle(THold, phase_q)) stage_q[SHold].hold <= hold;
+      if (at_cycle(TFdTerm, phase_q)) stage_q[SFdTerm].fd_term <= fd_term;
+      if (sweep_valid) stage_q[SSweepOut].sweep_off <= sweep_off;
+      if (at_cycle(THold, phase_q)) begin
+        stage_q[SHold].hold   <= hold;
+        stage_q[SHold].freeze <= freeze_q;
+      end
       if (at_cycle(TInteg, phase_q)) stage_q[SInteg].ctx.integ <= integ1_q;
       if (at_cycle(TCoarseUp, phase_q)) begin
         stage_q[SCoarseUp].ctx.coarse <= stage_q[SCoarseUp].ctx.coarse + conv_q;
       end
+      if (at_cycle(TBase, phase_q)) begin
+        stage_q[SBase].base <= stage_q[SBase].ctx.integ + base_term;
+        stage_q[SBase].bias <= bias_term - FreqW'(stage_q[SBase].ctx.slope);
+      end
+      if (at_cycle(TMix, phase_q)) stage_q[SMix].mix <= mix_round_q + stage_q[SMix].sweep_off;
     end
   end
 
@@ -282,6 +382,7 @@ module tqm_car
   // ---------------------------------------------------------------------------
   logic signed [PdW-1:0] pd_q;
   logic signed [FreqW-1:0] integ2_q;
+  logic signed [FreqW-1:0] integ_term;
   logic [PhaseAccW-1:0] phi1_q;
 
   tqm_car_pd u_pd (
@@ -296,16 +397,99 @@ module tqm_car
   );
 
   tqm_car_loop u_loop (
-      .clk    (clk),
-      .pd     (pd_q),
-      .gain   (stage_q[SSlc].gain),
-      .step   (at_cycle(TStep, phase_q)),
-      .hold   (stage_q[SWr].hold),
-      .integ  (stage_q[SWr].ctx.integ),
-      .phi    (stage_q[SWr].ctx.phi),
-      .integ_q(integ2_q),
-      .phi_q  (phi1_q)
+      .clk         (clk),
+      .pd          (pd_q),
+      .gain        (stage_q[SSlc].gain),
+      .step        (at_cycle(TStep, phase_q)),
+      .hold        (stage_q[SWr].hold),
+      .integ       (stage_q[SWr].base),
+      .phi         (stage_q[SWr].ctx.phi),
+      .integ_q     (integ2_q),
+      .phi_q       (phi1_q),
+      .integ_term_q(integ_term)
   );
+
+  // ---------------------------------------------------------------------------
+  // DCO slope
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SlopeSumW = FreqW + 1;
+  localparam int unsigned SlopeNextW = SlopeSumW - SlopeShift + 1;
+
+  logic signed [ SlopeSumW-1:0] slope_sum_q;
+  logic signed [SlopeNextW-1:0] slope_next;
+  logic signed [    SlopeW-1:0] slope_q;
+
+  assign slope_next = SlopeNextW'(stage_q[SWr].ctx.slope) + SlopeNextW'(slope_sum_q >>> SlopeShift);
+
+  always_ff @(posedge clk) begin
+    if (at_cycle(TStep, phase_q)) begin
+      slope_sum_q <= SlopeSumW'(integ_term) + SlopeSumW'(stage_q[SWr].bias);
+    end
+    if (at_cycle(TStep + 1, phase_q)) begin
+      if (stage_q[SWr].hold) slope_q <= stage_q[SWr].ctx.slope;
+      else if (slope_next > SlopeNextW'(SlopeMax)) slope_q <= SlopeMax;
+      else if (slope_next < SlopeNextW'(SlopeMin)) slope_q <= SlopeMin;
+      else slope_q <= SlopeW'(slope_next);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Frequency and phase-jump detectors
+  // ---------------------------------------------------------------------------
+  fd_state_t   fd_state;
+  fd_state_t   fd_next_q;
+  logic        fd_valid;
+  jump_state_t jump_state;
+  jump_state_t jump_next_q;
+  logic        jump_valid;
+  logic        phase_jump;
+  logic        phase_dir;
+  logic        jump_seen_q;
+  logic        jump_dir_q;
+
+  // fd_err and fd_lock reach the loop and the metrics as the state read at the
+  // channel's next slot, so the outputs of this symbol are left open.
+  /* verilator lint_off PINCONNECTEMPTY */
+  tqm_car_fd u_fd (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (y.valid),
+      .state_in (stage_q[SY].ctx.fd),
+      .y        (y_data),
+      .qam      (stage_q[SY].qam),
+      .clear    (stage_q[SY].init || stage_q[SY].mode != CAR_FD),
+      .hold     (stage_q[SY].freeze),
+      .out_valid(fd_valid),
+      .state_out(fd_state),
+      .fd_err   (),
+      .fd_lock  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  tqm_car_jump u_jump (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (stage_q[SPd].valid && at_cycle(TPd, phase_q)),
+      .state_in  (stage_q[SPd].ctx.jump),
+      .pd        (pd_q),
+      .clear     (stage_q[SPd].init || stage_q[SPd].mode != CAR_DD),
+      .hold      (stage_q[SPd].freeze),
+      .out_valid (jump_valid),
+      .state_out (jump_state),
+      .phase_jump(phase_jump),
+      .phase_dir (phase_dir)
+  );
+
+  // Both detectors finish after TMet, so their states and the jump report are
+  // kept for the segment write, and the metrics come from the state read.
+  always_ff @(posedge clk) begin
+    if (fd_valid) fd_next_q <= fd_state;
+    if (jump_valid) begin
+      jump_next_q <= jump_state;
+      jump_seen_q <= phase_jump;
+      jump_dir_q  <= phase_dir;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Context write and outputs
@@ -313,9 +497,14 @@ module tqm_car
   car_ctx_t write_ctx;
 
   always_comb begin
-    write_ctx       = stage_q[SWr].ctx;
-    write_ctx.phi   = phi1_q;
-    write_ctx.integ = integ2_q;
+    write_ctx           = stage_q[SWr].ctx;
+    write_ctx.phi       = phi1_q;
+    write_ctx.integ     = integ2_q;
+    write_ctx.slope     = slope_q;
+    write_ctx.fd        = fd_next_q;
+    write_ctx.jump      = jump_next_q;
+    write_ctx.jump_seen = jump_seen_q;
+    write_ctx.jump_dir  = jump_dir_q;
     if (stage_q[SWr].save) begin
       write_ctx.save_fine   = integ2_q;
       write_ctx.save_coarse = stage_q[SWr].ctx.coarse;
@@ -326,11 +515,11 @@ module tqm_car
   assign seg.wr_data    = write_ctx;
 
   assign coarse.valid   = stage_q[SCoarse].valid && at_cycle(TCoarse, phase_q);
-  assign coarse.freq    = PhaseAccW'((stage_q[SCoarse].ctx.coarse + MixRound) >>> CoarseFracW);
+  assign coarse.freq    = stage_q[SCoarse].mix;
 
   assign met.car_freq   = stage_q[SMet].ctx.integ;
-  assign met.fd_lock    = 1'b0;
-  assign met.phase_jump = 1'b0;
-  assign met.phase_dir  = 1'b0;
+  assign met.fd_lock    = stage_q[SMet].ctx.fd.count == FdCountW'(FdLockRun);
+  assign met.phase_jump = stage_q[SMet].ctx.jump_seen;
+  assign met.phase_dir  = stage_q[SMet].ctx.jump_dir;
 
 endmodule

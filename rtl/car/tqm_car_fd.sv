@@ -46,11 +46,11 @@ module tqm_car_fd
   // ---------------------------------------------------------------------------
   // Control pipe
   // ---------------------------------------------------------------------------
-  logic      [LFd:1] valid_q;
-  logic      [LFd:1] clear_q;
-  logic      [LFd:1] hold_q;
-  qam_e              qam_q   [1:LFd];
-  fd_state_t         state_q [1:LFd];
+  logic      [  LFd:1] valid_q;
+  logic      [LFd-1:1] clear_q;
+  logic      [LFd-1:1] hold_q;
+  qam_e                qam_q   [1:LFd];
+  fd_state_t           state_q [1:LFd];
 
   always_ff @(posedge clk) begin
     if (!rst_n) valid_q <= '0;
@@ -58,8 +58,8 @@ module tqm_car_fd
   end
 
   always_ff @(posedge clk) begin
-    clear_q    <= {clear_q[LFd-1:1], clear};
-    hold_q     <= {hold_q[LFd-1:1], hold};
+    clear_q    <= {clear_q[LFd-2:1], clear};
+    hold_q     <= {hold_q[LFd-2:1], hold};
     qam_q[1]   <= qam;
     state_q[1] <= state_in;
     for (int stage = 2; stage <= LFd; stage++) begin
@@ -102,7 +102,7 @@ module tqm_car_fd
     m2y2_q  <= Mag2W'(yy_i_q) + Mag2W'(yy_q_q);
     freq2_q <= state_q[1].freq - (state_q[1].freq >>> FdFrqShift) + FdFreqW'(pf_q >>> 8);
     coh2_q  <= coh1_q;
-    hit2_q  <= coh1_q > $signed({1'b0, fd_level(qam_q[1])});
+    hit2_q  <= $signed((FdCohW + 1)'(coh1_q)) > $signed({1'b0, fd_level(qam_q[1])});
   end
 
   // ---------------------------------------------------------------------------
@@ -167,7 +167,7 @@ module tqm_car_fd
       if (power4_q[bit_index]) lead = 5'(bit_index);
     end
     power_ext = {power4_q, 4'b0000};
-    frac      = power_ext[lead+:4];
+    frac      = power_ext[6'(lead)+:4];
   end
 
   always_ff @(posedge clk) begin
@@ -262,11 +262,11 @@ module tqm_car_fd
   endfunction
 
   always_ff @(posedge clk) begin
-    if (clear_q[7]) begin
+    if (clear_q[LFd-1]) begin
       state_out <= fd_state_reset();
       fd_err    <= '0;
       fd_lock   <= 1'b0;
-    end else if (hold_q[7]) begin
+    end else if (hold_q[LFd-1]) begin
       state_out <= held;
       fd_err    <= sat_err(held.freq);
       fd_lock   <= held.count == FdCountW'(FdLockRun);

@@ -26,8 +26,8 @@ module tqm_car_jump
   // Control pipe
   // ---------------------------------------------------------------------------
   logic [LJump:1] valid_q;
-  logic [LJump:1] clear_q;
-  logic [LJump:1] hold_q;
+  logic [LJump-1:1] clear_q;
+  logic [LJump-1:1] hold_q;
   jump_state_t    state_q[1:LJump];
 
   always_ff @(posedge clk) begin
@@ -36,8 +36,8 @@ module tqm_car_jump
   end
 
   always_ff @(posedge clk) begin
-    clear_q    <= {clear_q[LJump-1:1], clear};
-    hold_q     <= {hold_q[LJump-1:1], hold};
+    clear_q    <= {clear_q[LJump-2:1], clear};
+    hold_q     <= {hold_q[LJump-2:1], hold};
     state_q[1] <= state_in;
     for (int stage = 2; stage <= LJump; stage++) state_q[stage] <= state_q[stage-1];
   end
@@ -56,7 +56,7 @@ module tqm_car_jump
   assign rounded    = ((DataW + 1)'(pd) + (DataW + 1)'(2)) >>> JumpNarrow;
   assign middle_in  = $signed(state_in.x[JumpHalf-1]);
   assign oldest_in  = $signed(state_in.x[JumpLen-1]);
-  assign oldest_abs = oldest_in < 0 ? JumpW'(-oldest_in) : JumpW'(oldest_in);
+  assign oldest_abs = oldest_in < 0 ? -oldest_in : oldest_in;
 
   always_ff @(posedge clk) begin
     if (rounded > (DataW + 1)'(2047)) newest1_q <= 12'sh7ff;
@@ -127,7 +127,8 @@ module tqm_car_jump
 
   always_comb begin
     next      = state_q[3];
-    next.x    = {state_q[3].x[JumpLen-2:0], newest3_q};
+    next.x[0] = newest3_q;
+    for (int i = 1; i < JumpLen; i++) next.x[i] = state_q[3].x[i-1];
     next.snew = snew3_q;
     next.sold = sold3_q;
     next.mag  = mag3_q;
@@ -144,11 +145,11 @@ module tqm_car_jump
   end
 
   always_ff @(posedge clk) begin
-    if (clear_q[3]) begin
+    if (clear_q[LJump-1]) begin
       state_out  <= '0;
       phase_jump <= 1'b0;
       phase_dir  <= 1'b0;
-    end else if (hold_q[3]) begin
+    end else if (hold_q[LJump-1]) begin
       state_out  <= state_q[3];
       phase_jump <= 1'b0;
       phase_dir  <= 1'b0;

@@ -14,7 +14,8 @@ module tqm_car_loop
     input  logic signed   [    FreqW-1:0] integ,
     input  logic          [PhaseAccW-1:0] phi,
     output logic signed   [    FreqW-1:0] integ_q,
-    output logic          [PhaseAccW-1:0] phi_q
+    output logic          [PhaseAccW-1:0] phi_q,
+    output logic signed   [    FreqW-1:0] integ_term_q
 );
 
   localparam int unsigned ProdW = PdW + MantW + 1;
@@ -134,6 +135,8 @@ module tqm_car_loop
     kp_term_q  <= PhaseAccW'(kp_sum_q >>> kp_shift_q);
     ki_term_q  <= FreqW'(ki_sum_q >>> ki_shift_q);
   end
+
+  assign integ_term_q = ki_term_q;
 
   // ---------------------------------------------------------------------------
   // Integrator and DCO phase

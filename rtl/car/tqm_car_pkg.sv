@@ -26,9 +26,24 @@ package tqm_car_pkg;
   localparam int unsigned OffloadOff = 31;  // offload shift that disables it
 
   // ---------------------------------------------------------------------------
+  // Recovery paths
+  // ---------------------------------------------------------------------------
+  // The integrator takes fd_err 2^FdLoopShift per symbol, a 2^-6 share of the
+  // full correction, which damps the loop through the 16-symbol average.
+  localparam int unsigned FdLoopShift = 6;
+  localparam int unsigned FdTermW = tqm_rcv_pkg::FdErrW + FdLoopShift;
+  localparam int unsigned SlopeW = 24;  // cycles per symbol per symbol 2^-32
+  localparam int unsigned SlopeShift = 6;
+
+  // ---------------------------------------------------------------------------
   // Context segment
   // ---------------------------------------------------------------------------
   typedef struct packed {
+    tqm_rcv_pkg::jump_state_t  jump;
+    tqm_rcv_pkg::fd_state_t    fd;
+    logic                      jump_dir;
+    logic                      jump_seen;
+    logic signed [SlopeW-1:0]  slope;
     logic signed [CoarseW-1:0] save_coarse;
     logic signed [FreqW-1:0]   save_fine;
     logic signed [CoarseW-1:0] coarse;

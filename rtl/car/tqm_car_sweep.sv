@@ -43,7 +43,7 @@ module tqm_car_sweep
   logic         [SweepCountW:0] count_sum;
 
   assign read = entry_q[ch];
-  assign count_sum = (SweepCountW + 1)'(read.count) + (fd_lock ? 2'd1 : 2'd2);
+  assign count_sum = (SweepCountW + 1)'(read.count) + (SweepCountW + 1)'(fd_lock ? 1 : 2);
 
   always_ff @(posedge clk) begin
     if (!rst_n) valid_q <= '0;
@@ -99,7 +99,7 @@ module tqm_car_sweep
 
   assign cand_mag = cand2_q < 0 ? -cand2_q : cand2_q;
   assign wrap = entry2_q.pos == SweepPosW'(SweepPos - 1) || cand_mag > $signed(
-      {1'b0, sweep_q[2].range}
+      CandW'(sweep_q[2].range)
   );
   assign next_pos = wrap ? '0 : entry2_q.pos + 1'b1;
 

@@ -21,4 +21,5 @@ interface tqm_mode_if;
   modport ctx(
       input mode, input save, input restore, input first, output restart,
       output saved_valid);
+  modport car(input restart);
 endinterface

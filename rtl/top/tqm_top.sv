@@ -228,6 +228,7 @@ module tqm_top
       .clk   (clk),
       .rst_n (rst_n),
       .slot  (slot_link.dst),
+      .mode  (mode_link.car),
       .seg   (seg_car.unit),
       .eqout (eqout_link.dst),
       .y     (equalized_link.src),

@@ -10,6 +10,7 @@ rtl/if/tqm_eqout_if.sv
 rtl/if/tqm_err_if.sv
 rtl/if/tqm_gate_if.sv
 rtl/if/tqm_met_if.sv
+rtl/if/tqm_mode_if.sv
 rtl/if/tqm_mixwin_if.sv
 rtl/if/tqm_need_if.sv
 rtl/if/tqm_seg_if.sv
@@ -18,6 +19,7 @@ rtl/if/tqm_slot_if.sv
 rtl/if/tqm_win_if.sv
 
 // Carrier unit
+rtl/car/tqm_rcv_pkg.sv
 rtl/car/tqm_car_pkg.sv
 rtl/car/tqm_sincos_rom_pkg.sv
 rtl/car/tqm_sincos.sv
@@ -25,11 +27,16 @@ rtl/car/tqm_car_mix.sv
 rtl/car/tqm_car_derot.sv
 rtl/car/tqm_car_pd.sv
 rtl/car/tqm_car_loop.sv
+rtl/car/tqm_car_fd.sv
+rtl/car/tqm_car_sweep.sv
+rtl/car/tqm_car_jump.sv
 rtl/car/tqm_car.sv
 
 // Checkers
 dv/checkers/tqm_car_chk.sv
 dv/checkers/tqm_car_mix_chk.sv
+dv/checkers/tqm_rcv_chk.sv
 
 // Testbench
+dv/tb/rcv/tqm_rcv_ref_pkg.sv
 dv/tb/car/tqm_car_tb.sv

@@ -4,18 +4,33 @@
 
 module tqm_car_tb;
   import tqm_pkg::*;
+  import tqm_rcv_pkg::*;
   import tqm_car_pkg::*;
+  import tqm_rcv_ref_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Run length
   // ---------------------------------------------------------------------------
   localparam int RandomSlots = 16 * 400;
-  localparam int TrackSymbols = 3000;
+  localparam int AcqSymbols = 2500;
+  localparam int TrackSymbols = AcqSymbols + 3000;
   localparam int TrackSlots = 16 * TrackSymbols;
   localparam int TotalSlots = RandomSlots + TrackSlots;
   localparam int Ring = 32;
   localparam int Settled = 500;
-  localparam real Pi = 3.14159265358979323846;
+  localparam int TRestart = TCarWr + 6;
+
+  // ---------------------------------------------------------------------------
+  // Recovery events of the tracking run, in symbols of the channel
+  // ---------------------------------------------------------------------------
+  localparam int JumpAt = AcqSymbols + 1000;
+  localparam int JumpRamp = 8;
+  localparam int FreezeAt = AcqSymbols + 2000;
+  localparam int ChirpAt = FreezeAt - 400;
+  localparam int FreezeLen = 44;
+  localparam int ChirpLen = 2 * (FreezeAt + FreezeLen - ChirpAt);
+  localparam real ChirpRate = 5.0e-5;  // cycles per symbol per symbol
+  localparam real Drift = Pi * ChirpRate * FreezeLen * FreezeLen;  // rad, DCO held at a fixed frequency
 
   // ---------------------------------------------------------------------------
   // Clock, reset and interfaces
@@ -32,6 +47,7 @@ module tqm_car_tb;
   tqm_gate_if gate ();
   tqm_coarse_if coarse ();
   tqm_met_if met ();
+  tqm_mode_if mode ();
   tqm_win_if win ();
   tqm_mixwin_if mixwin ();
   tqm_need_if need ();
@@ -43,6 +59,7 @@ module tqm_car_tb;
       .clk   (clk),
       .rst_n (rst_n),
       .slot  (slot),
+      .mode  (mode),
       .seg   (seg),
       .eqout (eqout),
       .y     (y),
@@ -191,6 +208,17 @@ module tqm_car_tb;
   real fine_sum[NumCh];
   real total_sum[NumCh];
   int error_count[NumCh];
+  int jump_dir[NumCh];
+  bit chirp[NumCh];
+  int lock_at[NumCh];
+  real acq_total[NumCh];
+  real freeze_error[NumCh];
+  real freeze_slope[NumCh];
+  real start_freq[NumCh];
+  real track_freq[NumCh];
+  sweep_model_t sweep_ref[NumCh];
+  int jumps_seen[NumCh];
+  int jumps_up[NumCh];
 
   // ---------------------------------------------------------------------------
   // Slot records
@@ -214,12 +242,22 @@ module tqm_car_tb;
     cplx_t       err_ffe;
     logic [31:0] car_freq;
     logic [23:0] coarse;
+    logic        fd_lock;
+    logic        phase_jump;
+    logic        phase_dir;
     car_ctx_t    wr;
   } rec_t;
 
   rec_t rec[Ring];
   int errors;
   int checks;
+
+  // path coverage of the random run
+  int cold_steps;
+  int restores;
+  int saves;
+  int coasts;
+  int fd_steps;
 
   function automatic mix_t mix_one(smp_t x, longint phase);
     longint c, s;
@@ -251,15 +289,19 @@ module tqm_car_tb;
   // ---------------------------------------------------------------------------
   // Stimulus and reference for one slot
   // ---------------------------------------------------------------------------
-  function automatic void make_slot(int n, output rec_t r);
+  task automatic make_slot(int n, output rec_t r);
     int ch = n % NumCh;
     bit track = n >= RandomSlots;
     car_ctx_t ctx;
-    longint phi0, integ0, coarse0, save_fine0, save_coarse0;
-    longint delta, integ1, coarse1, integ2, prop, phi1, pd;
-    longint c, s, yi, yq, base, freq;
+    longint phi0, integ0, coarse0, save_fine0, save_coarse0, slope0, slope1;
+    longint delta, integ1, coarse1, integ2, prop, phi1, pd, fd_term, step;
+    longint c, s, yi, yq, base, freq, sweep_off, mixer;
+    fd_model_t fd_next;
+    jump_model_t jump_next;
+    longint fd_err;
+    bit fd_lock, phase_jump, phase_dir, advanced;
     bit hold;
-    int mode, qam, width, top;
+    int mode, qam, width, top, sym;
 
     r = '{default: '0};
     r.valid = track || ($urandom_range(0, 9) != 0);
@@ -285,22 +327,38 @@ module tqm_car_tb;
     r.desc.cfg.mode.qam = qam_e'($urandom_range(0, 4));
     mode = $urandom_range(0, 9);
     r.desc.mode.car_mode = car_mode_e'(mode < 5 ? 2 : mode < 8 ? 1 : mode == 8 ? 0 : 3);
+    r.desc.mode.state = sup_state_e'($urandom_range(0, 5));
+    r.desc.cfg.sweep.step = 16'($urandom_range(0, 4000));
+    r.desc.cfg.sweep.range = 16'($urandom_range(0, 20000));
+    r.desc.cfg.sweep.dwell = 16'($urandom_range(0, 3));
     if ($urandom_range(0, 2) == 0) r.desc.cfg.adapt.offload_shift = 5'd31;
     r.freeze = !track && $urandom_range(0, 9) == 0;
     started[ch] = 1'b1;
 
     if (track) begin
+      sym = symbols[ch];
       qam = ch % 5;
       width = (ch / 5) % 3;
-      r.desc.init = symbols[ch] == 0;
+      r.desc.init = sym == 0 || sym == AcqSymbols;
+      if (sym == AcqSymbols) begin
+        carrier_freq[ch]  = track_freq[ch];
+        carrier_phase[ch] = 0.002 * ($urandom_range(0, 2) - 1.0);
+      end
       r.desc.cfg.mode.qam = qam_e'(qam);
-      r.desc.mode.car_mode = CAR_DD;
+      r.desc.mode.car_mode = sym < AcqSymbols ? CAR_FD : CAR_DD;
+      r.desc.mode.state = sym < AcqSymbols ? SUP_ACQUIRE : SUP_LOCKED;
+      r.desc.cfg.sweep = '0;
       r.desc.cfg.car_gain.kp_mant = 8'(preset[width][qam][0]);
       r.desc.cfg.car_gain.kp_shift = 5'(preset[width][qam][1]);
       r.desc.cfg.car_gain.ki_mant = 8'(preset[width][qam][2]);
       r.desc.cfg.car_gain.ki_shift = 5'(preset[width][qam][3]);
-      r.desc.cfg.adapt.offload_shift = ch >= 10 ? 5'd10 : 5'd31;
+      if (sym < AcqSymbols) begin
+        r.desc.cfg.car_gain.kp_mant = '0;
+        r.desc.cfg.car_gain.ki_mant = '0;
+      end
+      r.desc.cfg.adapt.offload_shift = ch >= 10 && !chirp[ch] ? 5'd10 : 5'd31;
       r.desc.cfg.rate_ratio = 16'h8000;
+      r.freeze = chirp[ch] && sym >= FreezeAt && sym < FreezeAt + FreezeLen;
     end
 
     // windows and need
@@ -352,9 +410,23 @@ module tqm_car_tb;
     coarse0 = r.desc.restore ? ctx.save_coarse : ctx.coarse;
     save_fine0 = ctx.save_fine;
     save_coarse0 = ctx.save_coarse;
+    slope0 = longint'($signed(ctx.slope));
     mode = int'(r.desc.mode.car_mode);
     qam = int'(r.desc.cfg.mode.qam);
     hold = r.freeze || !(mode == 1 || mode == 2);
+
+    // metrics of the previous symbol, from the state read
+    r.fd_lock = ctx.fd.count == FdCountW'(FdLockRun);
+    r.phase_jump = ctx.jump_seen;
+    r.phase_dir = ctx.jump_dir;
+
+    // sweep on the sequencer state of the slot
+    begin
+      longint last_offset = sweep_ref[ch].offset;
+      sweep_model(sweep_ref[ch], r.desc.mode.state, r.fd_lock, r.desc.cfg.sweep, advanced);
+      if (r.desc.mode.state == SUP_COLD && sweep_ref[ch].offset != last_offset) cold_steps++;
+    end
+    sweep_off = rsat(sweep_ref[ch].offset * longint'(r.desc.cfg.rate_ratio), 8, 24);
 
     // offload
     delta = (hold || r.desc.cfg.adapt.offload_shift == 31) ? 0 :
@@ -382,19 +454,30 @@ module tqm_car_tb;
       pd = sat(rnd(fd_scale(qam) * (yq * sgn(yi) - yi * sgn(yq)), 3), 16);
     else pd = 0;
 
-    // loop
+    // detectors
+    fd_model(fd_unpack(ctx.fd), yi, yq, qam, r.desc.init || mode != 1, r.freeze, fd_next, fd_err,
+             fd_lock);
+    jump_model(jump_unpack(ctx.jump), pd, r.desc.init || mode != 2, r.freeze, jump_next, phase_jump,
+               phase_dir);
+
+    if (!r.desc.init && r.desc.restore) restores++;
+    if (!r.desc.init && r.desc.save) saves++;
+    if (r.freeze && mode == 2 && slope0 != 0) coasts++;
+    if (!hold && mode == 1 && ctx.fd.freq != 0) fd_steps++;
+
+    // loop, with the detector frequency of the previous symbol and the slope
+    fd_term = mode == 1 ? sat(longint'($signed(ctx.fd.freq)), 16) * 64 : 0;
     if (hold) begin
-      integ2 = integ1;
+      integ2 = mode == 2 ? swrap(integ1 + slope0, 32) : integ1;
       prop   = 0;
+      slope1 = slope0;
     end else begin
-      integ2 = swrap(
-          integ1 + rnd(
-              256 * longint'(r.desc.cfg.car_gain.ki_mant) * pd, int'(r.desc.cfg.car_gain.ki_shift)
-          ),
-          32
-      );
+      step =
+          rnd(256 * longint'(r.desc.cfg.car_gain.ki_mant) * pd, int'(r.desc.cfg.car_gain.ki_shift));
+      integ2 = swrap(integ1 + fd_term + step, 32);
       prop =
           rnd(256 * longint'(r.desc.cfg.car_gain.kp_mant) * pd, int'(r.desc.cfg.car_gain.kp_shift));
+      slope1 = sat(slope0 + ((step + fd_term - slope0) >>> 6), 24);
     end
     phi1 = wrap(phi0 + (integ2 >>> 8) + prop, 24);
 
@@ -403,37 +486,55 @@ module tqm_car_tb;
     r.err_ffe.q = DataW'(sat(rnd(r.e.i * s + r.e.q * c, 14), 16));
 
     // write back
+    mixer = swrap(rnd(coarse1, 8) + sweep_off, 24);
     r.car_freq = 32'(integ1);
-    r.coarse = 24'(rnd(coarse1, 8));
+    r.coarse = 24'(mixer);
+    r.wr = ctx;
     r.wr.phi = 24'(phi1);
     r.wr.integ = 32'(integ2);
     r.wr.coarse = 32'(coarse1);
     r.wr.save_fine = r.desc.save ? 32'(integ2) : 32'(save_fine0);
     r.wr.save_coarse = r.desc.save ? 32'(coarse1) : 32'(save_coarse0);
+    r.wr.slope = SlopeW'(slope1);
+    r.wr.fd = fd_pack(fd_next);
+    r.wr.jump = jump_pack(jump_next);
+    r.wr.jump_seen = phase_jump;
+    r.wr.jump_dir = phase_dir;
     model_ctx[ch] = r.wr;
-    mix_freq[ch] = swrap(rnd(coarse1, 8), 24);
+    mix_freq[ch] = mixer;
 
     // carrier of the next symbol, with the coarse frequency that the mixer removes
     if (track) begin
       real err_angle;
       err_angle =
           $atan2(real'(yq) * r.a.i - real'(yi) * r.a.q, real'(yi) * r.a.i + real'(yq) * r.a.q);
-      if (symbols[ch] >= TrackSymbols - Settled) begin
+      if (sym >= AcqSymbols - 256 && sym < AcqSymbols) begin
+        acq_total[ch] += (real'(integ2) / 4294967296.0 + 2.0 * real'(coarse1) / 4294967296.0) / 256.0;
+      end
+      if (sym == FreezeAt) freeze_slope[ch] = real'(slope0) / 4294967296.0;
+      if (sym == FreezeAt + FreezeLen) freeze_error[ch] = err_angle;
+      if (sym >= TrackSymbols - Settled) begin
         error_power[ch] += err_angle * err_angle;
         error_count[ch]++;
         fine_sum[ch] += real'(integ2) / 4294967296.0;
         total_sum[ch] += real'(integ2) / 4294967296.0 + 2.0 * real'(coarse1) / 4294967296.0;
       end
+      if (chirp[ch] && sym >= ChirpAt && sym < ChirpAt + ChirpLen) begin
+        carrier_freq[ch] += sym < ChirpAt + ChirpLen / 2 ? ChirpRate : -ChirpRate;
+      end
       carrier_phase[ch] += carrier_freq[ch] - 2.0 * real'(freq) / 16777216.0;
+      if (sym >= JumpAt && sym < JumpAt + JumpRamp) begin
+        carrier_phase[ch] += 0.25 * jump_dir[ch] / JumpRamp;
+      end
       carrier_phase[ch] -= $floor(carrier_phase[ch]);
       symbols[ch]++;
     end
-  endfunction
+  endtask
 
   // ---------------------------------------------------------------------------
   // Drive and check
   // ---------------------------------------------------------------------------
-  task automatic fail(string what, int n, logic [255:0] got, logic [255:0] want);
+  task automatic fail(string what, int n, logic [1023:0] got, logic [1023:0] want);
     errors++;
     if (errors <= 20) $error("slot %0d ch %0d %s: got %h want %h", n, n % NumCh, what, got, want);
   endtask
@@ -455,6 +556,16 @@ module tqm_car_tb;
     if (n >= 0) make_slot(n, rec[n%Ring]);
     slot.valid = live(n);
     slot.slot = live(n) ? rec[n%Ring].desc : slot_t'('0);
+
+    // A restart runs after the channel's write and before its next issue
+    n = slot_at(t, TRestart);
+    mode.restart = '0;
+    if (n >= 0 && ((n < RandomSlots - NumCh && $urandom_range(
+            0, 19
+        ) == 0) || (n >= RandomSlots - NumCh && n < RandomSlots))) begin
+      mode.restart[n%NumCh] = 1'b1;
+      sweep_ref[n%NumCh] = sweep_reset_model();
+    end
 
     n = slot_at(t, TCarRd + 1);
     seg.rd_valid = live(n);
@@ -513,8 +624,20 @@ module tqm_car_tb;
     n = slot_at(t, TMet);
     if (live(n) && met.car_freq !== rec[n%Ring].car_freq)
       fail("met.car_freq", n, met.car_freq, rec[n%Ring].car_freq);
-    if (live(n) && {met.fd_lock, met.phase_jump, met.phase_dir} !== 3'b000)
-      fail("met flags", n, {met.fd_lock, met.phase_jump, met.phase_dir}, 0);
+    if (live(
+            n
+        ) && {met.fd_lock, met.phase_jump, met.phase_dir} !==
+            {rec[n%Ring].fd_lock, rec[n%Ring].phase_jump, rec[n%Ring].phase_dir})
+      fail("met flags", n, {met.fd_lock, met.phase_jump, met.phase_dir}, {
+           rec[n%Ring].fd_lock, rec[n%Ring].phase_jump, rec[n%Ring].phase_dir});
+    if (live(n) && n >= RandomSlots) begin
+      int ch = n % NumCh;
+      if (met.fd_lock === 1'b1 && lock_at[ch] < 0) lock_at[ch] = (n - RandomSlots) / NumCh;
+      if (met.phase_jump === 1'b1) begin
+        jumps_seen[ch]++;
+        if (met.phase_dir === 1'b1) jumps_up[ch]++;
+      end
+    end
 
     n = slot_at(t, TErr);
     if (err.valid !== live(n)) fail("err.valid", t, err.valid, live(n));
@@ -537,6 +660,56 @@ module tqm_car_tb;
   // ---------------------------------------------------------------------------
   // Convergence
   // ---------------------------------------------------------------------------
+  task automatic report_recovery();
+    int jumps = 0;
+    $display("paths: %0d sweep steps on COLD, %0d restores, %0d saves, %0d coasts, %0d FD steps",
+             cold_steps, restores, saves, coasts, fd_steps);
+    if (cold_steps < 20 || restores < 20 || saves < 20 || coasts < 20 || fd_steps < 20) begin
+      errors++;
+      $error("a recovery path was exercised fewer than 20 times");
+    end
+    for (int ch = 0; ch < NumCh; ch++) begin
+      bit  square = ch % 5 % 2 == 0;
+      real miss = acq_total[ch] - start_freq[ch];
+      real limit = 0.5 * (start_freq[ch] > 0.0 ? start_freq[ch] : -start_freq[ch]);
+      $display("acquire ch %0d M-code %0d: offset %e, loop %e after %0d symbols, fd_lock at %0d",
+               ch, ch % 5, start_freq[ch], acq_total[ch], AcqSymbols, lock_at[ch]);
+      if (square && lock_at[ch] < 0) begin
+        errors++;
+        $error("ch %0d: no fd_lock within %0d symbols of acquisition", ch, AcqSymbols);
+      end
+      if (square && (miss > limit || miss < -limit)) begin
+        errors++;
+        $error("ch %0d: loop frequency %e after acquisition, offset %e", ch, acq_total[ch],
+               start_freq[ch]);
+      end
+      if (chirp[ch]) begin
+        real miss = freeze_slope[ch] - ChirpRate;
+        $display("freeze ch %0d: slope %e, phase error %0.4f rad after %0d symbols, %0.4f unaided",
+                 ch, freeze_slope[ch], freeze_error[ch], FreezeLen, Drift);
+        if (miss > 0.2 * ChirpRate || miss < -0.2 * ChirpRate) begin
+          errors++;
+          $error("ch %0d: slope %e at the freeze, chirp %e", ch, freeze_slope[ch], ChirpRate);
+        end
+      end else if (jump_dir[ch] != 0) begin
+        $display("jump ch %0d: %0d reported, %0d upwards, for a turn of %0d quarter", ch,
+                 jumps_seen[ch], jumps_up[ch], jump_dir[ch]);
+        jumps += jumps_seen[ch];
+        if (jumps_seen[ch] > 1) begin
+          errors++;
+          $error("ch %0d: one jump reported %0d times", ch, jumps_seen[ch]);
+        end
+      end else if (jumps_seen[ch] != 0) begin
+        errors++;
+        $error("ch %0d: %0d phase jumps reported without a jump", ch, jumps_seen[ch]);
+      end
+    end
+    if (jumps == 0) begin
+      errors++;
+      $error("no phase jump reported");
+    end
+  endtask
+
   task automatic report_tracking();
     for (int ch = 0; ch < NumCh; ch++) begin
       int  qam = ch % 5;
@@ -557,7 +730,7 @@ module tqm_car_tb;
         errors++;
         $error("ch %0d: frequency %e, expected %e", ch, total, carrier_freq[ch]);
       end
-      if (ch >= 10 && (fine > 10.0 * limit || fine < -10.0 * limit)) begin
+      if (ch >= 10 && !chirp[ch] && (fine > 10.0 * limit || fine < -10.0 * limit)) begin
         errors++;
         $error("ch %0d: offload left %e of %e in the integrator", ch, fine, carrier_freq[ch]);
       end
@@ -574,13 +747,24 @@ module tqm_car_tb;
       sin_table[n] = longint'($floor(16384.0 * $sin(Pi * n / 2048.0) + 0.5));
     end
     for (int ch = 0; ch < NumCh; ch++) begin
-      store[ch] = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
+      for (int b = 0; b < CarCtxW; b++) store[ch][b] = 1'($urandom_range(0, 1));
+      sweep_ref[ch] = sweep_reset_model();
+      jump_dir[ch] = ch < 10 && ch % 2 == 0 ? (ch % 4 == 0 ? 1 : -1) : 0;
+      chirp[ch] = ch == 12 || ch == 14;
+      lock_at[ch] = -1;
+      acq_total[ch] = 0.0;
+      freeze_error[ch] = 0.0;
+      freeze_slope[ch] = 0.0;
+      jumps_seen[ch] = 0;
+      jumps_up[ch] = 0;
       theta_base[ch] = 0;
       mix_freq[ch] = 0;
       model_ctx[ch] = '0;
       started[ch] = 1'b0;
       carrier_phase[ch] = 0.002 * ($urandom_range(0, 2) - 1.0);
-      carrier_freq[ch] = 0.04 * natural[(ch/5)%3] / (2.0 * Pi) * (ch % 2 == 0 ? 1.0 : -1.0);
+      carrier_freq[ch] = (0.01 + 0.0007 * ch) * (ch % 2 == 0 ? 1.0 : -1.0);
+      start_freq[ch] = carrier_freq[ch];
+      track_freq[ch] = 0.04 * natural[(ch/5)%3] / (2.0 * Pi) * (ch % 2 == 0 ? 1.0 : -1.0);
       symbols[ch] = 0;
       error_power[ch] = 0.0;
       fine_sum[ch] = 0.0;
@@ -588,10 +772,16 @@ module tqm_car_tb;
       error_count[ch] = 0;
     end
     for (int k = 0; k < Ring; k++) rec[k] = '{default: '0};
+    derive_constants();
     errors = 0;
     checks = 0;
+    cold_steps = 0;
+    restores = 0;
+    saves = 0;
+    coasts = 0;
+    fd_steps = 0;
 
-    rst_n  = 1'b0;
+    rst_n = 1'b0;
     drive(-1);
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -603,6 +793,7 @@ module tqm_car_tb;
       @(negedge clk);
     end
 
+    report_recovery();
     report_tracking();
     $display("%0d cycles checked, %0d errors", checks, errors);
     if (errors == 0) $display("PASS");

@@ -15,4 +15,5 @@ rtl/car/tqm_car_jump.sv
 dv/checkers/tqm_rcv_chk.sv
 
 // Testbench
+dv/tb/rcv/tqm_rcv_ref_pkg.sv
 dv/tb/rcv/tqm_rcv_tb.sv
