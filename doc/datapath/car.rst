@@ -123,7 +123,7 @@ Field             Bits  Signed  Meaning
 ``jump``          274   mixed   phase-jump detector state ``jump_state_t``
 ================  ====  ======  =====================================================
 
-The segment is 629 bits wide (``CarCtxW``), so the context store holds it in
+The segment is 629 bits wide (``CarCtxW``), so a 16-channel build holds it in
 macros. The mixer's f_c of the channel is always the ``coarse`` field rounded
 to 24 bits plus the sweep offset of the slot that wrote it, because both are
 written in every slot.
