@@ -189,7 +189,11 @@ the slot descriptor.
 - CAR_HOLD and mode code 3: pd = 0.
 
 The radius R_q lies between the outermost ring of the constellation and the
-next one, and g_q matches the mean slope of the reduced detector, taken over
+next one, except at 256-QAM, where it keeps the 40 points outside the ring
+of the frequency detector. Four corner points alone (1.6% of the symbols)
+give the loop so rare and so large a correction that it never holds the
+phase at 256-QAM, and the hand-over to the decision-directed loop then fails.
+g_q matches the mean slope of the reduced detector, taken over
 all points, to that of the decision-directed one, so that one set of loop
 gains serves both modes. The following table gives both constants.
 
@@ -200,13 +204,13 @@ Code       M     R_q   g_q
 1          32    30    5
 2          64    86    24
 3          128   158   36
-4          256   422   181
+4          256   282   21
 =========  ====  ====  ===========================================
 
 For small phase errors the decision-directed slope is
 K_d = 512 Es / 16 = 32 Es per radian, with Es from the constellation table.
 The reduced detector reaches 0.90 K_d at 16-QAM, 0.99 K_d at 128-QAM and
-K_d within 0.2 % at the other constellations.
+K_d within 0.4 % at the other constellations.
 
 Loop Filter and DCO
 ~~~~~~~~~~~~~~~~~~~
@@ -280,15 +284,21 @@ them between 128 and 255. The following table gives the presets as
 kp_mant / kp_shift and ki_mant / ki_shift. Every preset places the poles within
 0.1 % of the target w_n T and within 0.003 of the damping.
 
-=========  ==================  ==================  ==================
-M          w_n T = 0.01        w_n T = 0.03        w_n T = 0.15
-=========  ==================  ==================  ==================
-16         234/9, 212/8        173/7, 235/5        199/5, 169/0
-32         234/10, 212/9       173/8, 235/6        199/6, 169/1
-64         223/11, 202/10      165/9, 224/7        190/7, 161/2
-128        229/12, 207/11      169/10, 230/8       195/8, 165/3
-256        221/13, 200/12      163/11, 221/9       188/9, 159/4
-=========  ==================  ==================  ==================
+=========  ==================  ==================  ==================  ==================
+M          w_n T = 0.01        w_n T = 0.015       w_n T = 0.03        w_n T = 0.15
+=========  ==================  ==================  ==================  ==================
+16         234/9, 212/8        175/8, 238/7        173/7, 235/5        199/5, 169/0
+32         234/10, 212/9       175/9, 238/8        173/8, 235/6        199/6, 169/1
+64         223/11, 202/10      167/10, 226/9       165/9, 224/7        190/7, 161/2
+128        229/12, 207/11      171/11, 232/10      169/10, 230/8       195/8, 165/3
+256        221/13, 200/12      165/12, 224/11      163/11, 221/9       188/9, 159/4
+=========  ==================  ==================  ==================  ==================
+
+The sequencer selects the preset by state: w_n T = 0.015 in ACQUIRE and
+TRACK, and w_n T = 0.03 in LOCKED and WARM, at every symbol rate. A wider
+loop in TRACK wanders off at 256-QAM through decision noise before LMS has
+converged, and the wider preset of LOCKED, with the slope of the recovery
+chapter, keeps the error of residual FM small.
 
 The offload adds a third pole near z = 1 - 2^-s, which the offload shift s
 must keep well below the natural frequency (s = 8 or more for w_n T = 0.01).

@@ -160,9 +160,9 @@ Scale and Lock
 
 With the carrier rotating by df cycles per symbol (positive for a
 counterclockwise rotation of y), the mean of dn is 2^10 C_f sin(8 pi df), so
-``fd_err`` is df in cycles per symbol at 2^-16 for a small df. The carrier
-loop adds it to its frequency with a positive sign, and it is equally
-available as the ``freq`` field of the state read at the channel's next slot.
+``fd_err`` is df in cycles per symbol at 2^-16 for a small df. It is
+equally available as the ``freq`` field of the state read at the channel's
+next slot. The carrier loop takes it as described under Frequency Aid below.
 The detector gain falls to zero at df = +-1/8 and points the other way beyond,
 and df = +-1/4 is a stable false lock point, which the band-edge check of the
 sequencer rejects.
@@ -176,6 +176,32 @@ an eighth of the locked value) well clear of the threshold. Without a fourth-pow
 (noise, or an equalizer far from convergence) C stays near 0. The cross
 constellations have a weak line (C_f of 0.16 and 0.07), so their detector is
 noisier and locks later than that of the square ones.
+
+Frequency Aid
+^^^^^^^^^^^^^
+
+In CAR_FD the carrier loop adds the detector output to its integrator, next
+to the reduced phase detector of the carrier chapter:
+
+  I2 = swrap(I1 + rnd(256 ki_mant pd, ki_shift) + fd_err 2^(16 - a_f), 32)
+
+while the coherence C of the state read at TCarRd is below 3 K_f, and
+without the ``fd_err`` term from then on. The aid shift a_f is 10 for 16-, 64- and
+256-QAM, 12 for 32-QAM and 14 for 128-QAM. An integrator in cycles per
+symbol at 2^-32 then moves by df 2^-a_f per symbol, a time constant of
+2^a_f symbols against the 16-symbol average of F, so the aid is stable and
+pulls in an offset of 4% of the symbol rate within about 5 time constants.
+
+The aid is withheld near lock because the detector is a poor fine
+estimator. With the aid closed on a clean 256-QAM signal at 31.4 dB, the
+frequency error has a standard deviation of 0.0045 cycles per symbol at
+a_f = 10 (0.03 at 128-QAM), far beyond what the decision-directed loop pulls
+in. Once C exceeds 3 K_f, three quarters of its clean value, the offset is
+below 0.014 cycle per symbol, and the reduced phase detector alone then
+settles phase and frequency. A lower limit (K_f) left offsets of 2% at the
+hand-over, which the reduced loop does not pull in. The cross constellations get a longer
+time constant because their fourth-power line is weaker (a pair SNR 2.4 and
+20 times below that of 256-QAM at 32- and 128-QAM).
 
 Pipeline
 ^^^^^^^^
@@ -286,10 +312,10 @@ that of the channel's previous symbol.
 Default Sweep
 ^^^^^^^^^^^^^
 
-The detector pulls in at least +-2% of the symbol rate within one dwell, so
-the step is 4% of the symbol rate and the range 16%, and the positions 0,
-+-4, +-8, +-12 and +-16% cover +-18%. The following table gives the
-defaults.
+The detector with its frequency aid pulls in an offset of 4% of the symbol
+rate from any position, so the step is 4% of the symbol rate and the range
+16%, and the positions 0, +-4, +-8, +-12 and +-16% leave at most 2% for the
+aid at any offset within +-18%. The following table gives the defaults.
 
 ==========  ============  ==================================================
 Field       Default       Value
@@ -299,16 +325,19 @@ Field       Default       Value
 ``dwell``   512           8,192 symbols without ``fd_lock``
 ==========  ============  ==================================================
 
-A failed position costs at most 2 dwells (16,384 symbols) in ACQUIRE, plus
-one TRACK timeout of 8,192 symbols and the COLD slot when the detector locked
-on a false point. The acquisition at the right position takes at most 2
-dwells, and the lock test then needs one closing MER window after the
-hand-over (at most 2,048 symbols). The worst cases are:
+The dwell count leaves a position after 8,192 symbols of ACQUIRE without
+``fd_lock`` and after 16,384 symbols with it, so ACQUIRE lasts at most
+16,384 symbols at a position. A failed position costs at most that, plus a
+TRACK timeout of 8,192 symbols and the COLD slot, 24,577 symbols in all. At
+the right position the hand-over comes within the same 16,384 symbols, and
+TRACK reaches LOCKED within its timeout. The worst cases are:
 
-* \|offset\| <= 5%: the right position is the third one (0, +4, -4%), so
-  2 (16,384 + 8,193) + 16,384 + 2,048 = 67,586 symbols, within 100,000.
-* \|offset\| <= 18%: the right position is the ninth one, so
-  8 (16,384 + 8,193) + 16,384 + 2,048 = 215,048 symbols, within 400,000.
+* \|offset\| <= 5%: the right position is one of the first three (0, +4,
+  -4%), so 2 x 24,577 + 16,384 + 8,192 = 73,730 symbols, within 100,000.
+* \|offset\| <= 18%: the right position is at most the ninth, so
+  8 x 24,577 + 16,384 + 8,192 = 221,192 symbols, within 400,000.
+
+A skip bit only shortens a later pass, so neither bound depends on it.
 
 Phase-Jump Detector
 ~~~~~~~~~~~~~~~~~~~
@@ -409,17 +438,51 @@ rows. The following table gives the modes and exits of the recovery states.
 ===========  ==========  ========  ==========  ===========================================
 State        Equalizer   DFE       Carrier     Leaves when
 ===========  ==========  ========  ==========  ===========================================
-ACQUIRE      EQ_CMA      off       CAR_FD      short error low, to TRACK, or divergence,
-                                               to COLD
-TRACK        EQ_LMS      on        CAR_DD      lock, to LOCKED, or timeout, band-edge
+ACQUIRE      EQ_CMA      off       CAR_FD      ``fd_lock`` and a window within 3 dB
+                                               of the lock MER, to TRACK, or
+                                               divergence, to COLD
+TRACK        EQ_LMS      delayed   CAR_DD      lock, to LOCKED, or timeout, band-edge
                                                reject or divergence, to COLD
 LOCKED       EQ_LMS      on        CAR_DD      loss of lock or signal, to WARM when
                                                saved-valid and to COLD otherwise, or
                                                divergence, to COLD
-WARM         EQ_LMS      on        CAR_DD      lock, to LOCKED, or timeout or
-                                               divergence, to COLD
+WARM         EQ_HOLD,    on        CAR_FD,     lock, to LOCKED, or timeout or
+             then LMS              then DD     divergence, to COLD
 COLD         EQ_HOLD     off       CAR_HOLD    after one symbol, to ACQUIRE
 ===========  ==========  ========  ==========  ===========================================
+
+Hand-Over and Tracking
+^^^^^^^^^^^^^^^^^^^^^^
+
+The ``timer`` field counts the symbols spent in ACQUIRE as well as in TRACK
+and WARM, and ``below`` is no longer used. ACQUIRE leads to TRACK when
+``fd_lock`` is set, ``timer`` >= 2048 and the last MER window reached the
+lock MER less 3 dB (``mer_db`` >= ``lock_mer`` - 768). The detector lock
+alone says only that the frequency is close. The MER window says that the
+reduced loop holds the phase and that CMA has opened the eye far enough for
+decision-directed LMS, which at 256-QAM otherwise settles near 22 dB and
+never reaches the lock MER. A short error below its level cannot serve
+instead, because its 32-symbol average follows the jitter of the reduced
+loop. From ``timer`` = 4096 on, ACQUIRE runs CMA at a quarter of the preset
+step, which lifts the CMA output at 256-QAM from about 23.5 dB to 25 dB of
+MER. With a hand-over at 4 dB below the lock MER and without the smaller
+step, TRACK reached LOCKED in about half of the attempts at 256-QAM.
+
+TRACK runs LMS from its first symbol, and the DFE joins when ``timer``
+reaches 2,000 (``dfe_on`` = (``timer`` >= 2000)). At ``timer`` = 3000 the
+FFE and DFE step shifts grow by 2, a quarter of the preset step, and they
+keep that value in LOCKED and WARM. The sequencer signals the smaller step
+with the ``fine`` bit of the mode, which covers the CMA step of ACQUIRE as
+well. A lock window may include symbols of ACQUIRE, because the reduced loop
+already holds the phase at the hand-over.
+
+The carrier loop uses the preset for w_n T = 0.015 in ACQUIRE and TRACK
+and for w_n T = 0.03 in LOCKED and WARM, at every symbol rate. It is of
+second order in ACQUIRE and TRACK, and of third order in LOCKED and WARM,
+through the slope S of the DCO Slope section. A third-order loop turns
+unstable at the low detector gain of an equalizer that is not yet
+converged, and a second-order loop of w_n T = 0.03 or more in TRACK wanders
+off at 256-QAM through decision noise.
 
 WARM and COLD
 ^^^^^^^^^^^^^
@@ -429,12 +492,17 @@ before. It leads to WARM when ``mode.saved_valid`` of the channel is set
 (event ``warm``) and to COLD otherwise (event ``cold``).
 
 On entry to WARM the sequencer writes ``restore`` = 1 for the channel's next
-symbol, which restores the saved coefficient row, the saved fine and coarse
-frequency, and starts LMS with the DFE and the decision-directed loop. The
-``timer`` field counts the symbols in WARM. WARM leads to LOCKED (event
-``lock``) when ``mer_new`` is set, ``mer_db`` >= ``lock_mer``, ``timer`` >=
-1024 and the band-edge check passes, so the closing window lies wholly after
-the restore. It leads to COLD when ``timer`` reaches 256 ``track_timeout``.
+symbol, which restores the saved coefficient row and the saved fine and
+coarse frequency. The phase after a dropout is unknown, and a
+decision-directed loop can settle at a false point at 256-QAM. For its first
+512 symbols WARM therefore holds the restored coefficients (EQ_HOLD with the
+DFE on) and runs the carrier in CAR_FD without the frequency aid, which
+applies in ACQUIRE only. From ``timer`` = 512 it runs LMS with the DFE at a
+quarter of the preset step and the decision-directed loop. WARM leads to LOCKED (event ``lock``) when
+``mer_new`` is set, ``mer_db`` >= ``lock_mer``, ``timer`` >= 1536 and the
+band-edge check passes, so the closing window lies wholly after the
+hand-over to LMS. It leads to COLD when ``timer`` reaches 256
+``track_timeout``.
 
 A symbol in COLD carries ``init`` (context unit), so every unit takes its
 reset context and the saved-valid flag is cleared. The sweep control moves to
@@ -474,10 +542,10 @@ that, ``err_short`` (time constant 32 symbols) rises past ``loss_err`` within
 about 40 symbols. Loss of lock is thus declared well within the required
 2,048 symbols.
 
-A warm reacquisition needs one restore slot and one complete MER window
-after it, at most 2,048 symbols with ``timer`` >= 1024, which is well within
-the required 20,000 symbols. The WARM timeout of 8,192 symbols bounds a
-failed attempt.
+A warm reacquisition needs 512 symbols in CAR_FD and one complete MER window
+after them, at most 2,560 symbols with ``timer`` >= 1536, which is well
+within the required 20,000 symbols. The WARM timeout of 8,192 symbols bounds
+a failed attempt.
 
 Impulse Freeze
 ^^^^^^^^^^^^^^
@@ -499,26 +567,31 @@ filter, FFE and DFE spans) and ``max_len`` = 1024 symbols, which bridges a
 100 us burst at 7 MBd (700 symbols) plus the hangover, and ends the freeze
 of a level step within 1 ms at 1 MBd.
 
-DCO Slope During a Freeze
-^^^^^^^^^^^^^^^^^^^^^^^^^
+DCO Slope
+^^^^^^^^^
 
 Residual FM of 100 kHz peak to peak at 120 Hz has a largest slope of
-50 kHz x 2 pi x 120 Hz = 37.7 MHz/s. Held at a fixed frequency over a 44 us
-freeze, the DCO drifts by 37.7 MHz/s x (44 us)^2 / 2 = 0.036 cycles
-(13 degrees), which loses lock at 256-QAM. The carrier loop therefore keeps a
-smoothed slope S of its integrator (signed 24 bits, cycles per symbol per
-symbol at 2^-32) in its context:
+50 kHz x 2 pi x 120 Hz = 37.7 MHz/s, 3.8 10^-5 cycles per symbol per symbol
+at 1 MBd. A second-order loop at w_n T = 0.03 lags such a ramp by
+2 pi 3.8 10^-5 / K_i = 0.27 rad, and held at a fixed frequency over a 44 us
+freeze the DCO drifts by 0.036 cycles (13 degrees). Both lose lock at
+256-QAM. The carrier loop therefore keeps a slope S (signed 24 bits, cycles
+per symbol per symbol at 2^-32) in its context and feeds it back into the
+integrator in LOCKED and WARM. With k = rnd(256 ki_mant pd, ki_shift), the
+integral term of the carrier chapter:
 
-  S' = S + asr((I2 - I1) - S, 6) on a slot that is not held
+  I2 = swrap(I1 + k + S, 32) and S' = S + asr(k, 6) on a CAR_DD slot of
+  LOCKED or WARM that is not held
 
-  I2 = swrap(I1 + S, 32) and S' = S on a held slot in CAR_DD
+  I2 = swrap(I1 + S, 32) and S' = S on a held slot of LOCKED or WARM
 
-where I1 and I2 are the integrator values of the carrier chapter, so the
-offload does not enter the slope. At 1 MBd the largest slope is 37.7 Hz per
-symbol, 3.8 10^-5 cycles per symbol per symbol, or 161,900 at 2^-32. The
-64-symbol average lags the FM by 0.048 rad at 120 Hz, so the slope error at
-the steepest point is below 5%, and the drift over 44 us falls below 1
-degree.
+  S' = 0 in every other slot
+
+so the loop is of third order, with a third gain of K_i / 64. Its poles lie
+within 0.993 of the origin at w_n T = 0.03, and the ramp error is 0. At
+1 MBd the largest slope is 161,900 at 2^-32. The carrier unit takes LOCKED
+and WARM from ``slot.mode.state``. The offload does not enter S, because S
+is built from k alone.
 
 Band-Edge Check
 ^^^^^^^^^^^^^^^
@@ -579,7 +652,8 @@ Port               Direction  Type                           Block
 =================  =========  =============================  ===================
 
 The sequencer rules need the following additions outside these blocks: a
-``reseed`` bit of ``mode_t`` for the gain control, a ``band_ok`` field of
+``reseed`` bit of ``mode_t`` for the gain control, a ``fine`` bit of
+``mode_t`` for the equalizer step, a ``band_ok`` field of
 the metric interface, and the context fields ``div`` and ``frozen`` of the
 sequencer, ``bhi`` and ``blo`` of the gain control, and ``slope`` of the
-carrier loop.
+carrier loop. The sequencer field ``below`` is no longer used.

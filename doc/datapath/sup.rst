@@ -18,8 +18,9 @@ wrote for it. The following table gives the modes of each state.
 State        Equalizer   DFE       Carrier     Leaves when
 ===========  ==========  ========  ==========  =======================================
 OFF          EQ_HOLD     off       CAR_HOLD    the channel is enabled, to ACQUIRE
-ACQUIRE      EQ_CMA      off       CAR_FD      the short error stays low, to TRACK
-TRACK        EQ_LMS      on        CAR_DD      a window reaches the lock MER, to
+ACQUIRE      EQ_CMA      off       CAR_FD      ``fd_lock`` and a window within 3 dB
+                                               of the lock MER, to TRACK
+TRACK        EQ_LMS      delayed   CAR_DD      a window reaches the lock MER, to
                                                LOCKED, or timeout, to ACQUIRE
 LOCKED       EQ_LMS      on        CAR_DD      the short error rises or the signal is
                                                lost, to ACQUIRE
@@ -40,29 +41,29 @@ reset values are used instead.
 ==========  ==================  ===========================================  ======
 Field       Format              Meaning                                      Reset
 ==========  ==================  ===========================================  ======
-``below``   unsigned 8          consecutive low-error symbols in ACQUIRE     0
-``timer``   unsigned 24         symbols spent in TRACK                       0
+``timer``   unsigned 24         symbols spent in the state                   0
 ``hold``    unsigned 8          freeze hangover count H                      0
 ==========  ==================  ===========================================  ======
 
 The packed struct ``sup_ctx_t`` of ``tqm_sup_pkg`` holds the fields in the
-order ``below``, ``timer``, ``hold`` from the most significant bit down,
-40 bits in all (``SupCtxW``).
+order ``timer``, ``hold`` from the most significant bit down, 32 bits in all
+(``SupCtxW``).
 
 Transitions
 ~~~~~~~~~~~
 
 The decision uses ``cfg.lock``, ``gate.impulse``, ``gate.loss`` and
-``gate.freeze`` of the slot (``TGate``), ``met.err_short``, ``met.mer_db``
-and ``met.mer_new`` (``TMet``), and the channel's bit of ``csr.enable``
-sampled at ``TSupWr``. With s the state of the symbol, the next state s'
+``gate.freeze`` of the slot (``TGate``), ``met.err_short``,
+``met.mer_db``, ``met.mer_new`` and ``met.fd_lock`` (``TMet``), and the
+channel's bit of ``csr.enable`` sampled at ``TSupWr``. With s the state of the symbol, the next state s'
 and the new counts are:
 
 * a disabled channel: s' = OFF
 * OFF: s' = ACQUIRE
-* ACQUIRE: when ``err_short`` < ``acq_err``, the count ``below`` + 1
-  is formed, and s' = TRACK when it reaches 256. Otherwise the count
-  restarts from 0.
+* ACQUIRE: ``timer`` + 1 is formed, and s' = TRACK when ``fd_lock`` is
+  set, the new count is at least 2048 and ``mer_db`` >= ``lock_mer`` - 768
+  (the last window within 3 dB of the lock MER). The recovery chapter gives
+  the reasons.
 * TRACK: s' = LOCKED when ``mer_new`` is set and ``mer_db`` >= ``lock_mer``
   (event ``lock``). Otherwise ``timer`` + 1 is formed, and s' = ACQUIRE
   when ``track_timeout`` is not zero and it has reached
@@ -70,10 +71,9 @@ and the new counts are:
 * LOCKED: s' = ACQUIRE when ``err_short`` > ``loss_err`` or ``gate.loss``
   is set (event ``lock_loss``).
 
-All comparisons are unsigned. ``below`` and ``timer`` are written back as
-the new count while the state stays the same, and as 0 when it changes or
-in states that do not use them. The counts advance in frozen slots as in
-any other.
+All comparisons are unsigned. ``timer`` is written back as the new count
+while the state stays the same, and as 0 when it changes. The count
+advances in frozen slots as in any other.
 
 Next Modes
 ~~~~~~~~~~
@@ -86,6 +86,13 @@ The hangover count follows the impulse flag:
 The unit writes for the next symbol of the channel:
 
 * ``mode`` = the modes of s' from the state table, with ``freeze`` = (H' > 0)
+* ``dfe_on`` = 1 in TRACK only once the new ``timer`` is at least 2000,
+  because a DFE that adapts from the first LMS symbol feeds decision
+  errors back at 256-QAM
+* ``fine`` = 1 in ACQUIRE once the new ``timer`` is at least 4096, in
+  TRACK once it is at least 3000, and in LOCKED and WARM. The equalizer
+  then adds 2 to every step shift (CMA, FFE and DFE), a quarter of the
+  preset step.
 * ``save`` = 1 when s = s' = LOCKED, ``mer_new`` is set, ``mer_db`` >=
   ``save_mer`` and ``gate.freeze`` is low
 * ``first`` = 1 when s = LOCKED and s' = ACQUIRE
@@ -140,23 +147,48 @@ Default Thresholds
 ~~~~~~~~~~~~~~~~~~
 
 The thresholds follow from the lock MER X of each constellation. The save
-level is X + 2 dB. Loss of lock is declared at the short error power of an
-MER of X - 3 dB, and the hand-over from CMA at that of X - 4 dB. The short
-error power of an MER of Y dB is ``err_short`` = Es 4096 10^(-Y/10),
-rounded to the nearest integer.
+level is X + 2 dB, and loss of lock is declared at the short error power of
+an MER of X - 3 dB. The short error power of an MER of Y dB is
+``err_short`` = Es 4096 10^(-Y/10), rounded to the nearest integer. The
+field ``acq_err`` is no longer used.
 
 The following table gives the defaults of ``cfg.lock`` for each
 constellation.
 
-=========  ====  ============  ============  ============  ============
-Code       M     lock_mer      save_mer      loss_err      acq_err
-=========  ====  ============  ============  ============  ============
-0          16    3840 (15 dB)  4352 (17 dB)  2584          3254
-1          32    4608 (18 dB)  5120 (20 dB)  2591          3261
-2          64    5376 (21 dB)  5888 (23 dB)  2727          3432
-3          128   6144 (24 dB)  6656 (26 dB)  2668          3359
-4          256   6912 (27 dB)  7424 (29 dB)  2772          3490
-=========  ====  ============  ============  ============  ============
+=========  ====  ============  ============  ============
+Code       M     lock_mer      save_mer      loss_err
+=========  ====  ============  ============  ============
+0          16    3840 (15 dB)  4352 (17 dB)  2584
+1          32    4608 (18 dB)  5120 (20 dB)  2591
+2          64    5376 (21 dB)  5888 (23 dB)  2727
+3          128   6144 (24 dB)  6656 (26 dB)  2668
+4          256   6912 (27 dB)  7424 (29 dB)  2772
+=========  ====  ============  ============  ============
+
+Lock Time Bound
+~~~~~~~~~~~~~~~
+
+On plain AWGN at zero carrier offset, at the Es/N0 of the SER tests and
+within 400 ppm of the nominal symbol rate, the first sweep position is the
+right one. A channel then reaches LOCKED in its first attempt, so the lock
+time from a cold start is the ACQUIRE time up to the hand-over plus the
+TRACK time up to the first window at the lock MER. The ACQUIRE time is
+bounded by the frequency detector's lock run, the 2,048-symbol minimum and,
+at 256-QAM, by the CMA step change at 4,096 symbols. The following table
+gives the bound for each constellation, counted in symbols from the
+channel's first symbol in ACQUIRE to the first symbol with the state
+LOCKED. The bound of the cross constellations is the single-attempt limit
+of 16,384 symbols of ACQUIRE and 8,192 of TRACK.
+
+=========  ====  ================
+Code       M     Lock time bound
+=========  ====  ================
+0          16    8,192
+1          32    24,576
+2          64    12,288
+3          128   24,576
+4          256   16,384
+=========  ====  ================
 
 Every constellation uses ``track_timeout`` = 32 (8,192 symbols),
 ``hangover`` = 48 symbols, which covers the matched filter, the FFE and

@@ -44,6 +44,49 @@ GEAR_FACTOR    = 0.25
 WARMUP_SYMBOLS = 12000      # symbols ignored by MER and SER
 LOSS_DB        = 0.5        # SER check allowance for adaptation noise
 
+# =============================================================================
+# Acquisition settings
+# =============================================================================
+
+LOCK_MER       = {16: 15.0, 32: 18.0, 64: 21.0, 128: 24.0, 256: 27.0}
+SAVE_MARGIN    = 2.0        # dB above the lock MER
+LOSS_MARGIN    = 3.0        # dB below the lock MER
+SWEEP_STEP     = 0.04       # cycles per symbol
+SWEEP_RANGE    = 0.16
+DWELL          = 8192       # symbols per position without detector lock
+FD_AVERAGE     = 16
+FD_COHERENCE   = 1024
+FD_RUN         = 1024
+FD_LOCK_LEVEL  = 0.25       # coherence lock level, part of the clean value
+FLL_SHIFT      = {16: 10, 32: 12, 64: 10, 128: 14, 256: 10}
+FLL_GATE       = 0.75       # coherence, part of the clean value, that ends the aid
+REDUCED_RING   = {16: 14.0, 32: 30.0, 64: 86.0, 128: 158.0, 256: 282.0}
+ACQUIRE_WT     = 0.015      # carrier loop natural frequency w_n T per state
+TRACK_WT       = 0.015
+LOCKED_WT      = 0.03       # also WARM
+OFFLOAD_SHIFT  = 8
+SLOPE_AVERAGE  = 64
+ACQUIRE_MIN    = 2048       # ACQUIRE symbols before the hand-over
+HANDOVER_MARGIN = 3.0       # dB below the lock MER for the hand-over
+CMA_GEAR       = 0.25       # CMA step factor from CMA_GEAR_SYMBOLS of ACQUIRE on
+CMA_GEAR_SYMBOLS = 4096
+TRACK_TIMEOUT  = 8192
+TRACK_DFE      = 2000       # TRACK symbols before the DFE joins
+WARM_TIMEOUT   = 8192
+WARM_FD        = 512        # WARM symbols on the reduced detector before DD
+ERR_SHORT      = 32
+POWER_SHORT    = 4
+POWER_LONG     = 256
+IMPULSE_RATIO  = 8.0
+LOSS_RATIO     = 1.0 / 16.0
+ARM_SYMBOLS    = 1024       # AGC settling before impulse detection is armed
+HANGOVER       = 48
+FREEZE_MAX     = 1024
+BAND_AVERAGE   = 256
+JUMP_LENGTH    = 16
+JUMP_FILL      = 48
+JUMP_AVERAGE   = 32
+
 
 # =============================================================================
 # Case folder
@@ -135,8 +178,122 @@ class DelayLine:
         return self.buffer[self.head:self.head + self.length]
 
 
-def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0):
-    """Demodulate one channel; returns soft symbols and decisions on the odd grid."""
+def loop_gains(wt, zeta=0.707):
+    """Proportional and integral gains of the carrier loop for w_n T."""
+    kp = 1.0 - np.exp(-2.0 * zeta * wt)
+    ki = 1.0 + np.exp(-2.0 * zeta * wt) - 2.0 * np.exp(-zeta * wt) * np.cos(wt * np.sqrt(1.0 - zeta ** 2))
+    return kp, ki
+
+
+class FrequencyDetector:
+    """Fourth-power detector on consecutive outer points, with coherence lock."""
+
+    def __init__(self, slicer, order):
+        ring = {16: 14.0, 32: 30.0, 64: 66.0, 128: 126.0, 256: 282.0}[order]
+        points = slicer.points
+        outer = np.abs(points) ** 2 * slicer.scale ** 2 > ring
+        self.ring = ring / slicer.scale ** 2
+        self.strength = float(np.abs(np.sum(points[outer] ** 4) / points.size) ** 2)
+        self.reset()
+
+    def reset(self):
+        self.previous = 0.0
+        self.freq = 0.0
+        self.coherence = 0.0
+        self.run = 0
+
+    def update(self, y):
+        w = y ** 4 if abs(y) ** 2 > self.ring else 0.0
+        product = w * np.conj(self.previous)
+        self.previous = w
+        detector = product.imag / (8.0 * np.pi * self.strength)
+        self.freq += (detector - self.freq) / FD_AVERAGE
+        self.coherence += (product.real - self.coherence) / FD_COHERENCE
+        self.run = min(self.run + 1, FD_RUN) if self.coherence > self.strength * FD_LOCK_LEVEL else 0
+        return self.run == FD_RUN
+
+
+class Sweep:
+    """Coarse frequency positions 0, +s, -s, +2s, -2s and so on."""
+
+    def __init__(self):
+        self.skip = set()
+        self.position = 0
+        self.count = 0
+        self.passed = False
+        self.seen = False
+        self.good = False
+
+    def offset(self, position=None):
+        p = self.position if position is None else position
+        return SWEEP_STEP * ((p + 1) // 2 if p % 2 else -(p // 2))
+
+    def advance(self):
+        if self.seen and not self.good:
+            self.skip.add(self.position)
+        candidate = self.position + 1
+        if candidate > 31 or abs(self.offset(candidate)) > SWEEP_RANGE + 1e-12:
+            candidate = 0
+        self.passed = candidate in self.skip
+        self.skip.discard(candidate)
+        self.position = candidate
+        self.count = 0
+        self.seen = False
+        self.good = False
+
+    def update(self, state, fd_lock):
+        if state == "LOCKED":
+            self.good = True
+        if state == "ACQUIRE":
+            self.seen |= fd_lock
+            self.count += 1 if fd_lock else 2
+        if state == "COLD" or self.passed or (state == "ACQUIRE" and self.count >= 2 * DWELL):
+            self.advance()
+
+
+class JumpDetector:
+    """Antisymmetric correlator on the raw phase error."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.x = [0.0] * JUMP_LENGTH
+        self.magnitude = 0.0
+        self.peak = 0.0
+        self.watch = 0
+        self.hold = 0
+        self.fill = 0
+
+    def update(self, error):
+        self.x = [error] + self.x[:-1]
+        half = JUMP_LENGTH // 2
+        correlation = sum(self.x[half:]) - sum(self.x[:half])
+        self.magnitude += (JUMP_LENGTH * abs(self.x[-1]) - self.magnitude) / JUMP_AVERAGE
+        self.fill = min(self.fill + 1, JUMP_FILL)
+        report = None
+        if self.watch > 0:
+            if abs(correlation) > abs(self.peak):
+                self.peak = correlation
+            self.watch -= 1
+            if self.watch == 0:
+                report = 1 if self.peak > 0 else -1
+                self.hold = JUMP_LENGTH
+        elif self.hold > 0:
+            self.hold -= 1
+        elif self.fill == JUMP_FILL and abs(correlation) > 2.0 * self.magnitude:
+            self.watch = JUMP_LENGTH - 1
+            self.peak = correlation
+        return report
+
+
+def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=None):
+    """Demodulate one channel; returns soft symbols and decisions on the odd grid.
+
+    With acquire set, the carrier is found by the sweep and the frequency
+    detector under the lock sequencer, and log receives the per-symbol state
+    and the events.
+    """
     samples = samples * np.exp(-2j * np.pi * carrier_hz * np.arange(samples.size) / fs)
     samples = samples / np.sqrt(np.mean(np.abs(samples) ** 2))
 
@@ -161,6 +318,34 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0):
     previous_on = 0.0
     mu_ffe, mu_dfe = LMS_MU_FFE, LMS_MU_DFE
 
+    # acquisition state
+    lock_mer = LOCK_MER[order]
+    save_mer = lock_mer + SAVE_MARGIN
+    loss_err = 10.0 ** (-(lock_mer - LOSS_MARGIN) / 10.0)
+    gains = {"ACQUIRE": loop_gains(ACQUIRE_WT), "TRACK": loop_gains(TRACK_WT)}
+    locked_gains = loop_gains(LOCKED_WT)
+    fd = FrequencyDetector(slicer, order)
+    sweep = Sweep()
+    jump = JumpDetector()
+    outer_ring = REDUCED_RING[order] / slicer.scale ** 2
+    # the reduced detector matches the mean DD slope taken over all points
+    outer = np.abs(slicer.points) ** 2 > outer_ring
+    reduced_gain = 1.0 / np.mean(outer * (np.abs(slicer.points.real) + np.abs(slicer.points.imag)))
+    state = "OFF"
+    timer = 0
+    coarse = 0.0            # coarse frequency without the sweep, cycles per symbol
+    mixer_phase = 0.0       # cycles, at input sample mixer_index
+    mixer_index = 0
+    err_short = 1.0
+    power_short = power_long = 0.0
+    armed = 0
+    hangover = frozen = 0
+    band_high = band_low = 0.0
+    window_signal = window_error = 0.0
+    saved = None
+    mer_db = 0.0
+    slope = 0.0             # third integrator, radians per symbol squared
+
     soft = []
     decisions = []
     last = samples.size - 3
@@ -168,25 +353,64 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0):
     while True:
         # interpolator and matched filter, mid then on-time sample
         outputs = []
+        raw = []
+        cycles_per_sample = (coarse + sweep.offset()) / (2.0 * half_step)
         for _ in range(2):
             base = int(time)
             if base + 2 > last:
                 break
-            mf_line.push(farrow(samples[base - 1:base + 3], time - base))
+            window = samples[base - 1:base + 3]
+            if acquire:
+                # coarse mixer on the input sample index
+                mixer_phase += cycles_per_sample * (base - mixer_index)
+                mixer_index = base
+                offsets = np.arange(-1, 3)
+                window = window * np.exp(-2j * np.pi * (mixer_phase + cycles_per_sample * offsets))
+            mf_line.push(farrow(window, time - base))
+            raw.append(mf_line.view()[-1])
             outputs.append(gain * complex(np.dot(mf, mf_line.view())))
             time += half_step
         if len(outputs) < 2:
             break
         mid, on = outputs
 
+        if acquire:
+            # sequencer inputs of the symbol
+            power = 0.5 * (abs(raw[0]) ** 2 + abs(raw[1]) ** 2)
+            power_short += (power - power_short) / POWER_SHORT
+            impulse = armed >= ARM_SYMBOLS and power_short > IMPULSE_RATIO * power_long
+            loss = armed >= ARM_SYMBOLS and power_short < LOSS_RATIO * power_long
+            impulse_start = impulse and hangover == 0
+            if impulse:
+                hangover = HANGOVER
+            elif hangover > 0:
+                hangover -= 1
+            freeze = hangover > 0
+            if freeze and frozen >= FREEZE_MAX:
+                # A level step would hold the freeze for good, so end it and
+                # take the new level as the long average.
+                freeze = False
+                hangover = 0
+                power_long = power_short
+            if not freeze:
+                power_long += (power - power_long) / POWER_LONG
+                band_high += (abs(raw[1] + 1j * raw[0]) ** 2 - band_high) / BAND_AVERAGE
+                band_low += (abs(raw[1] - 1j * raw[0]) ** 2 - band_low) / BAND_AVERAGE
+            frozen = frozen + 1 if freeze else 0
+            armed += 1
+        else:
+            freeze = False
+
         # Gardner detector and timing loop
         error = ((previous_on - on) * mid.conjugate()).real
         previous_on = on
-        timing_integral += timing_ki * error
-        time += 2.0 * half_step * (timing_kp * error + timing_integral)
+        if not freeze:
+            timing_integral += timing_ki * error
+        time += 2.0 * half_step * ((0.0 if freeze else timing_kp * error) + timing_integral)
 
         # AGC on the matched-filter output
-        gain += AGC_MU * gain * (1.0 - abs(on) ** 2)
+        if not freeze:
+            gain += AGC_MU * gain * (1.0 - abs(on) ** 2)
 
         # FFE, derotation and DFE
         ffe_line.push(mid)
@@ -194,36 +418,163 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0):
         line = ffe_line.view()
         z = complex(np.dot(ffe, line))
         rotor = complex(np.cos(theta), -np.sin(theta))
-        tracking = symbol >= PHASE_START
-        lms = symbol >= CMA_SYMBOLS
-        feedback = symbol >= CMA_SYMBOLS + DFE_DELAY
-        if symbol == PHASE_START:
-            theta = initial_phase(np.array(soft[-PHASE_START // 2:]), slicer)
-            rotor = complex(np.cos(theta), -np.sin(theta))
-        if symbol == CMA_SYMBOLS:
-            timing_kp *= TIMING_GEAR[0]
-            timing_ki *= TIMING_GEAR[1]
-        if symbol == CMA_SYMBOLS + GEAR_SYMBOLS:
-            mu_ffe *= GEAR_FACTOR
-            mu_dfe *= GEAR_FACTOR
+        if acquire:
+            lms = state in ("TRACK", "LOCKED") or (state == "WARM" and timer >= WARM_FD)
+            feedback = state in ("LOCKED", "WARM") or (state == "TRACK" and timer >= TRACK_DFE)
+            cma = state == "ACQUIRE"
+            decision_directed = lms
+            if state == "TRACK" and timer == GEAR_SYMBOLS:
+                mu_ffe *= GEAR_FACTOR
+                mu_dfe *= GEAR_FACTOR
+        else:
+            tracking = symbol >= PHASE_START
+            lms = symbol >= CMA_SYMBOLS
+            feedback = symbol >= CMA_SYMBOLS + DFE_DELAY
+            if symbol == PHASE_START:
+                theta = initial_phase(np.array(soft[-PHASE_START // 2:]), slicer)
+                rotor = complex(np.cos(theta), -np.sin(theta))
+            if symbol == CMA_SYMBOLS:
+                timing_kp *= TIMING_GEAR[0]
+                timing_ki *= TIMING_GEAR[1]
+            if symbol == CMA_SYMBOLS + GEAR_SYMBOLS:
+                mu_ffe *= GEAR_FACTOR
+                mu_dfe *= GEAR_FACTOR
         y = z * rotor + (complex(np.dot(dfe, dfe_line.view())) if feedback else 0.0)
         decision = slicer(y)
 
-        # decision-directed carrier loop, also during the second half of CMA
-        if tracking:
-            phase_error = (y * decision.conjugate()).imag / abs(decision) ** 2
-            phase_integral += PHASE_KI * phase_error
-            theta += PHASE_KP * phase_error + phase_integral
+        if acquire:
+            # carrier loop: reduced detector with the frequency detector, or DD
+            if decision_directed:
+                phase_error = (y * decision.conjugate()).imag
+            elif abs(y) ** 2 > outer_ring:
+                phase_error = reduced_gain * (y.imag * np.sign(y.real) - y.real * np.sign(y.imag))
+            else:
+                phase_error = 0.0
+            kp, ki = gains.get(state, locked_gains)
+            fd_lock = False
+            if state == "ACQUIRE":
+                fd_lock = fd.run == FD_RUN if freeze else fd.update(y)
+            if state in ("OFF", "COLD"):
+                pass
+            elif freeze:
+                if decision_directed:
+                    phase_integral += slope
+                theta += phase_integral
+            else:
+                delta = phase_integral / 2.0 ** OFFLOAD_SHIFT
+                phase_integral -= delta
+                coarse += delta / (2.0 * np.pi)
+                if state == "ACQUIRE" and fd.coherence < FLL_GATE * fd.strength:
+                    # The detector frequency is too noisy at 128 and 256 to
+                    # hand over on, so the reduced loop alone settles once
+                    # the coherence is close to its clean value.
+                    phase_integral += 2.0 * np.pi * fd.freq / 2.0 ** FLL_SHIFT[order]
+                step = ki * phase_error
+                if decision_directed and state != "TRACK":
+                    # The slope feedback makes the loop third order, to
+                    # follow residual FM. It is left out in TRACK, because
+                    # a third-order loop turns unstable at the low DD gain
+                    # of an unconverged equalizer.
+                    step += slope
+                    slope += ki * phase_error / SLOPE_AVERAGE
+                else:
+                    slope = 0.0
+                phase_integral += step
+                theta += kp * phase_error + phase_integral
+            jump_report = jump.update(phase_error) if state == "LOCKED" and not freeze else None
+            if state != "LOCKED":
+                jump.reset()
+        else:
+            # decision-directed carrier loop, also during the second half of CMA
+            if tracking:
+                phase_error = (y * decision.conjugate()).imag / abs(decision) ** 2
+                phase_integral += PHASE_KI * phase_error
+                theta += PHASE_KP * phase_error + phase_integral
 
-        if lms:
+        if freeze:
+            pass
+        elif lms:
             error = y - decision
             ffe -= mu_ffe * (error / rotor) * line.conjugate()
             if feedback:
                 dfe -= mu_dfe * error * dfe_line.view().conjugate()
-        else:
+        elif not acquire or cma:
             # CMA on the FFE output before derotation
-            ffe -= CMA_MU * z * (abs(z) ** 2 - slicer.r2) * line.conjugate()
+            cma_mu = CMA_MU * (CMA_GEAR if acquire and timer >= CMA_GEAR_SYMBOLS else 1.0)
+            ffe -= cma_mu * z * (abs(z) ** 2 - slicer.r2) * line.conjugate()
         dfe_line.push(decision)
+
+        if acquire:
+            # short error, MER window and the sequencer
+            err_short += (abs(y - decision) ** 2 - err_short) / ERR_SHORT
+            window_signal += abs(decision) ** 2
+            window_error += abs(y - decision) ** 2
+            mer_new = (symbol + 1) % MER_WINDOW == 0
+            if mer_new:
+                mer_db = 10.0 * np.log10(window_signal / max(window_error, 1e-30))
+                window_signal = window_error = 0.0
+            band_ok = 4.0 * abs(band_high - band_low) <= band_high + band_low
+            locked_now = mer_new and mer_db >= lock_mer
+            event = "impulse" if impulse_start else None
+            timer += 1
+            previous = state
+            if state in ("OFF", "COLD"):
+                state = "ACQUIRE"
+            elif state == "ACQUIRE":
+                if fd_lock and timer >= ACQUIRE_MIN and mer_db >= lock_mer - HANDOVER_MARGIN:
+                    state = "TRACK"
+            elif state == "TRACK":
+                if locked_now and band_ok:
+                    state = "LOCKED"
+                elif locked_now or timer >= TRACK_TIMEOUT:
+                    state = "COLD"
+            elif state == "LOCKED":
+                if err_short > loss_err or loss:
+                    state = "WARM" if saved is not None else "COLD"
+                    event = "loss"
+                elif mer_new and mer_db >= save_mer and not freeze:
+                    saved = (ffe.copy(), dfe.copy(), phase_integral, coarse)
+                if jump_report is not None:
+                    event = "jump+" if jump_report > 0 else "jump-"
+            elif state == "WARM":
+                if locked_now and timer >= WARM_FD + MER_WINDOW and band_ok:
+                    state = "LOCKED"
+                elif timer >= WARM_TIMEOUT:
+                    state = "COLD"
+            sweep.update(previous, fd_lock)
+            if state != previous:
+                timer = 0
+                event = event or state.lower()
+                mu_ffe, mu_dfe = LMS_MU_FFE, LMS_MU_DFE
+                if state == "TRACK":
+                    timing_kp, timing_ki = TIMING_KP * TIMING_GEAR[0], TIMING_KI * TIMING_GEAR[1]
+                if state == "COLD":
+                    # context init; the sweep keeps its position
+                    ffe[:] = 0.0
+                    ffe[FFE_TAPS - 1 - FFE_MAIN] = 1.0
+                    dfe[:] = 0.0
+                    timing_kp, timing_ki = TIMING_KP, TIMING_KI
+                    timing_integral = 0.0
+                    gain = 1.0
+                    theta = phase_integral = coarse = slope = 0.0
+                    fd.reset()
+                    saved = None
+                    armed = hangover = frozen = 0
+                    band_high = band_low = 0.0
+                if state == "WARM":
+                    ffe[:], dfe[:], phase_integral, coarse = saved[0], saved[1], saved[2], saved[3]
+                    mu_ffe, mu_dfe = LMS_MU_FFE * GEAR_FACTOR, LMS_MU_DFE * GEAR_FACTOR
+                if state == "LOCKED":
+                    mu_ffe, mu_dfe = LMS_MU_FFE * GEAR_FACTOR, LMS_MU_DFE * GEAR_FACTOR
+                if state == "ACQUIRE":
+                    fd.reset()
+            if log is not None:
+                carrier_freq = coarse + sweep.offset() + phase_integral / (2.0 * np.pi)
+                log["state"].append(state)
+                log.setdefault("freq", []).append(carrier_freq)
+                if event is not None:
+                    log["events"].append((symbol, event, round(float(mer_db), 2),
+                                          round(carrier_freq, 5)))
 
         soft.append(y)
         decisions.append(decision)
@@ -270,11 +621,49 @@ def count_errors(decisions, symbols, start):
     return errors, index.size, lag, quarter
 
 
+def measure_acquisition(fields, samples, order, rs, fs, rolloff, settle):
+    """Run one channel from a cold start and return its lock history."""
+    log = {"state": [], "events": []}
+    soft, decisions = receive(samples, order, rs, fs, rolloff, acquire=True, log=log)
+    locked = np.array([state == "LOCKED" for state in log["state"]])
+    first = int(np.argmax(locked)) if locked.any() else -1
+    values = []
+    if first >= 0:
+        error = np.abs(soft - decisions) ** 2
+        start = (first + settle + MER_WINDOW - 1) // MER_WINDOW * MER_WINDOW
+        for begin in range(start, soft.size - MER_WINDOW + 1, MER_WINDOW):
+            part = slice(begin, begin + MER_WINDOW)
+            if locked[part].all():
+                values.append(np.sum(np.abs(decisions[part]) ** 2) / np.sum(error[part]))
+    mer = 10.0 * np.log10(len(values) / np.sum(1.0 / np.array(values))) if values else float("nan")
+    return {
+        "channel": fields["channel"],
+        "qam": order,
+        "rs": rs,
+        "carrier_hz": float(fields.get("carrier_hz", 0.0)),
+        "first_lock": first,
+        "mer_db": mer,
+        "events": log["events"],
+    }
+
+
+def report_acquisition(rows):
+    print(f"{'ch':>3} {'qam':>4} {'Rs':>5} {'lock':>7} {'MER':>6}  events")
+    for row in rows:
+        jumps = [f"{symbol}{name[-1]}" for symbol, name, _, _ in row["events"] if name.startswith("jump")]
+        others = [f"{name}@{symbol}({mer},{freq})" for symbol, name, mer, freq in row["events"]
+                  if not name.startswith("jump")]
+        print(f"{row['channel']:>3} {row['qam']:>4} {row['rs'] / 1e6:>5.2f} {row['first_lock']:>7} "
+              f"{row['mer_db']:>6.2f}  {' '.join(others[:14])}"
+              + (f" ... {len(others)} events" if len(others) > 14 else "")
+              + (f" jumps {' '.join(jumps[:24])} ({len(jumps)})" if jumps else ""))
+
+
 # =============================================================================
 # Command line
 # =============================================================================
 
-def measure(folder, fields, warmup, use_carrier):
+def measure(folder, fields, warmup, use_carrier, acquire=False):
     """Run one channel and return its row of results."""
     channel = fields["channel"]
     notes = read_notes(folder / f"ch{channel}.txt")
@@ -285,6 +674,9 @@ def measure(folder, fields, warmup, use_carrier):
 
     samples = read_samples(folder / fields["iq"])
     symbols = read_symbols(folder / fields["sym"])
+    if acquire:
+        fields["carrier_hz"] = float(notes.get("carrier_hz", 0.0))
+        return measure_acquisition(fields, samples, order, rs, fs, float(notes["rolloff"]), warmup)
     soft, decisions = receive(samples, order, rs, fs, float(notes["rolloff"]), carrier)
     if soft.size < warmup + 4096:
         raise ValueError(f"channel {channel}: too short for a {warmup}-symbol warm-up")
@@ -311,6 +703,8 @@ def main():
                         help="symbols ignored by MER and SER")
     parser.add_argument("--no-carrier", action="store_true",
                         help="do not remove the known carrier offset")
+    parser.add_argument("--acquire", action="store_true",
+                        help="find the carrier from a cold start under the lock sequencer")
     parser.add_argument("--jobs", type=int, default=1, help="channels run in parallel")
     parser.add_argument("--loss-db", type=float, default=LOSS_DB,
                         help="implementation loss allowed in the SER check")
@@ -319,7 +713,7 @@ def main():
     folder = pathlib.Path(args.folder)
     selected = [fields for fields in read_manifest(folder)
                 if not args.channels or fields["channel"] in args.channels]
-    tasks = [(folder, fields, args.warmup, not args.no_carrier) for fields in selected]
+    tasks = [(folder, fields, args.warmup, not args.no_carrier, args.acquire) for fields in selected]
     try:
         if args.jobs > 1:
             with multiprocessing.Pool(args.jobs) as pool:
@@ -329,6 +723,9 @@ def main():
     except ValueError as problem:
         print(f"error: {problem}", file=sys.stderr)
         return 1
+    if args.acquire:
+        report_acquisition(rows)
+        return 0
 
     print(f"{'ch':>3} {'qam':>4} {'Fs/Rs':>6} {'Es/N0':>6} {'MER':>6} {'min':>6} "
           f"{'errors':>7} {'symbols':>8} {'SER':>9} {'theory':>9}")
