@@ -280,11 +280,16 @@ entry of the channel read at the input, the update is:
 * In ACQUIRE, ``seen`` is set when ``fd_lock`` is high, and
   D' = D + 1 with ``fd_lock`` high and D' = D + 2 with it low. D is kept in
   every other state.
-* The position advances when the state is COLD, when ``pass`` is set, or in
-  ACQUIRE when ``dwell`` is not 0 and D' >= 32 ``dwell``.
+* The block reports ``expired`` = (state is ACQUIRE and ``dwell`` is not 0
+  and D' >= 32 ``dwell``), and the sequencer then leads ACQUIRE to COLD.
+* The position advances when the state is COLD or when ``pass`` is set.
 
 A position is therefore left after 16 ``dwell`` symbols of acquisition
-without ``fd_lock``, or after at most 32 ``dwell`` symbols with it. On an
+without ``fd_lock``, or after at most 32 ``dwell`` symbols with it, and
+always through COLD, so the next position starts with the coarse frequency
+and the loop integrator at 0. Without that context init, the frequency the
+aid had reached at one position (up to a quarter cycle at a false lock)
+carries over to the next, and offsets of 18% were never found. On an
 advance:
 
 1. The skip bit of the old position p is set when ``seen`` is set and
@@ -328,7 +333,8 @@ Field       Default       Value
 The dwell count leaves a position after 8,192 symbols of ACQUIRE without
 ``fd_lock`` and after 16,384 symbols with it, so ACQUIRE lasts at most
 16,384 symbols at a position. A failed position costs at most that, plus a
-TRACK timeout of 8,192 symbols and the COLD slot, 24,577 symbols in all. At
+TRACK timeout of 8,192 symbols and the COLD slot, 24,577 symbols in all (a
+position left by dwell expiry costs at most 16,385). At
 the right position the hand-over comes within the same 16,384 symbols, and
 TRACK reaches LOCKED within its timeout. The worst cases are:
 
@@ -440,7 +446,8 @@ State        Equalizer   DFE       Carrier     Leaves when
 ===========  ==========  ========  ==========  ===========================================
 ACQUIRE      EQ_CMA      off       CAR_FD      ``fd_lock`` and a window within 3 dB
                                                of the lock MER, to TRACK, or
-                                               divergence, to COLD
+                                               dwell expiry or divergence, to
+                                               COLD
 TRACK        EQ_LMS      delayed   CAR_DD      lock, to LOCKED, or timeout, band-edge
                                                reject or divergence, to COLD
 LOCKED       EQ_LMS      on        CAR_DD      loss of lock or signal, to WARM when
@@ -644,6 +651,7 @@ Port               Direction  Type                           Block
 ``rate_ratio``     in         16 bits                        sweep
 ``restart``        in         ``logic [NumCh-1:0]``          sweep
 ``sweep_off``      out        signed 24                      sweep
+``expired``        out        logic                          sweep
 ``state_in``       in         ``jump_state_t``               jump
 ``pd``             in         signed 16                      jump
 ``state_out``      out        ``jump_state_t``               jump

@@ -247,8 +247,11 @@ class Sweep:
         if state == "ACQUIRE":
             self.seen |= fd_lock
             self.count += 1 if fd_lock else 2
-        if state == "COLD" or self.passed or (state == "ACQUIRE" and self.count >= 2 * DWELL):
+        if state == "COLD" or self.passed:
             self.advance()
+
+    def expired(self):
+        return self.count >= 2 * DWELL
 
 
 class JumpDetector:
@@ -523,6 +526,9 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=
             elif state == "ACQUIRE":
                 if fd_lock and timer >= ACQUIRE_MIN and mer_db >= lock_mer - HANDOVER_MARGIN:
                     state = "TRACK"
+                elif sweep.expired():
+                    # the loop frequency of this position must not carry over
+                    state = "COLD"
             elif state == "TRACK":
                 if locked_now and band_ok:
                     state = "LOCKED"
