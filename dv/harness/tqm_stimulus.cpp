@@ -3,6 +3,8 @@
 // =============================================================================
 #include "tqm_stimulus.h"
 
+#include <cctype>
+#include <cmath>
 #include <fstream>
 #include <sstream>
 #include <stdexcept>
@@ -46,6 +48,63 @@ static void read_symbols(const std::string &path, StimChannel &channel)
     }
     if ((long)channel.sym_i.size() != channel.nsym)
         throw bad(path, "symbol count does not match nsym");
+}
+
+// Event lists of ch<c>.txt, written as nested lists, such as [[30000, 10.0]]
+static std::vector<StimEvent> parse_events(const std::string &text, int arity)
+{
+    std::vector<double> numbers;
+    std::string number;
+    for (char letter : text + " ") {
+        if (std::isdigit((unsigned char)letter) || letter == '.' || letter == '-' || letter == '+' ||
+            letter == 'e' || letter == 'E') {
+            number += letter;
+        } else if (!number.empty()) {
+            numbers.push_back(std::stod(number));
+            number.clear();
+        }
+    }
+    std::vector<StimEvent> events;
+    for (size_t k = 0; k + arity <= numbers.size(); k += arity) {
+        StimEvent event;
+        event.symbol = std::lround(numbers[k]);
+        if (arity == 3) {
+            event.length_us = numbers[k + 1];
+            event.value = numbers[k + 2];
+        } else {
+            event.value = numbers[k + 1];
+        }
+        events.push_back(event);
+    }
+    return events;
+}
+
+static void read_notes(const std::string &path, StimChannel &channel)
+{
+    std::ifstream file(path);
+    if (!file)
+        return;
+    std::string line;
+    while (std::getline(file, line)) {
+        const size_t equals = line.find(" = ");
+        if (equals == std::string::npos)
+            continue;
+        const std::string key = line.substr(0, equals);
+        const std::string value = line.substr(equals + 3);
+        if (key == "rs_actual_hz")      channel.rs_actual_hz = std::stod(value);
+        else if (key == "carrier_hz")   channel.carrier_hz = std::stod(value);
+        else if (key == "impulses")     channel.impulses = parse_events(value, 3);
+        else if (key == "phase_jumps")  channel.phase_jumps = parse_events(value, 2);
+        else if (key == "level_steps")  channel.level_steps = parse_events(value, 2);
+        else if (key == "dropouts") {
+            for (const StimEvent &pair : parse_events(value, 2)) {
+                StimEvent event;
+                event.symbol = pair.symbol;
+                event.length_us = pair.value;
+                channel.dropouts.push_back(event);
+            }
+        }
+    }
 }
 
 StimCase read_stimulus(const std::string &folder)
@@ -100,6 +159,9 @@ StimCase read_stimulus(const std::string &folder)
 
         read_samples(folder + "/" + iq_file, channel);
         read_symbols(folder + "/" + sym_file, channel);
+        read_notes(folder + "/ch" + std::to_string(channel.index) + ".txt", channel);
+        if (channel.rs_actual_hz <= 0.0)
+            channel.rs_actual_hz = channel.rs_hz;
         stim.channels.push_back(std::move(channel));
     }
     if (stim.name.empty() || stim.channels.empty())

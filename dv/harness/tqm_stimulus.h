@@ -9,6 +9,14 @@
 
 namespace tqm {
 
+// Impairment placed at a transmitted symbol: a dropout or impulse burst of
+// length_us, a phase jump of value degrees or a level step of value dB
+struct StimEvent {
+    long symbol = 0;
+    double length_us = 0.0;
+    double value = 0.0;
+};
+
 struct StimChannel {
     int index = -1;
     int qam = 0;
@@ -22,6 +30,12 @@ struct StimChannel {
     std::vector<int16_t> q;
     std::vector<int> sym_i;
     std::vector<int> sym_q;
+    double rs_actual_hz = 0.0;
+    double carrier_hz = 0.0;
+    std::vector<StimEvent> dropouts;
+    std::vector<StimEvent> impulses;
+    std::vector<StimEvent> phase_jumps;
+    std::vector<StimEvent> level_steps;
 };
 
 struct StimCase {

@@ -54,7 +54,7 @@ ECHO_PRESETS = {
 CHANNEL_KEYS = {
     "index", "qam", "rs_hz", "ppm", "fs_hz", "present_hz", "nsym", "rolloff", "esn0_db",
     "carrier_hz", "level_dbfs", "echo_preset", "echoes", "hum", "fm_pp_hz", "impulses",
-    "dropouts", "phase_jumps",
+    "dropouts", "phase_jumps", "level_steps",
 }
 
 
@@ -101,6 +101,7 @@ def check_channel(config):
     config.setdefault("impulses", [])
     config.setdefault("dropouts", [])
     config.setdefault("phase_jumps", [])
+    config.setdefault("level_steps", [])
     config.setdefault("fm_pp_hz", 0.0)
 
     index = config["index"]
@@ -302,6 +303,11 @@ def make_channel(config, rng, table, offsets):
         scale = np.sqrt(power * 10.0 ** (level_db / 10.0) / np.sum(lpf ** 2) / 2.0)
         x[first:last] += scale * (rng.standard_normal(last - first)
                                   + 1j * rng.standard_normal(last - first))
+
+    # level steps scale signal, noise and bursts alike, as a gain step ahead
+    # of the block would
+    for start_symbol, step_db in config["level_steps"]:
+        x[symbol_sample(start_symbol):] *= 10.0 ** (step_db / 20.0)
 
     # carrier offset, residual FM and phase steps
     phase = rng.uniform(0.0, 2.0 * np.pi) + 2.0 * np.pi * config["carrier_hz"] * t
