@@ -7,6 +7,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <map>
 #include <memory>
 #include <stdexcept>
 #include <string>
@@ -48,6 +49,7 @@ struct Options {
     bool keep_going = false;       // report the first mismatch of every channel
     int probe = -1;                // channel whose status words are compared in flight
     int offload_shift = -1;        // ADAPT.OFFLOAD_SHIFT for every channel, -1 for the preset
+    int mu_shift = -1;             // all three ADAPT step shifts, -1 for the presets
     std::vector<std::pair<int, uint32_t>> overrides;   // configuration words set by hand
     long settle = 0;               // beats skipped before measuring
     uint64_t watchdog = 20000;     // ready cycles without a due beat
@@ -55,6 +57,19 @@ struct Options {
     uint64_t max_cycles = 400000000;
     bool expect_drops = false;     // the ready pattern must cause drops
     int drop_clears = 0;           // W1C writes of OUT_DROP before --ready-end
+
+    // Lock and recovery targets, in symbols
+    long lock_within = 0;                // first LOCKED beat, 0 for no bound
+    std::map<int, long> lock_bounds;     // per stimulus channel, over lock_within
+    bool never_lock = false;
+    bool stay_locked = false;            // no loss of lock once locked
+    long loss_within = 0;                // loss of lock after a dropout
+    long relock_within = 0;              // back to LOCKED after that loss
+    bool erasures = false;               // ERASURE over every 20 dB burst
+    long jump_window = 0;                // PHASE_JUMP after a listed jump
+    std::vector<std::string> counts;     // counter bounds such as COLD>=1
+    std::vector<std::pair<int, int>> mer_pairs;   // channel against its reference
+    double max_mer_cost = 1.0;
 };
 
 static void usage()
@@ -64,8 +79,11 @@ static void usage()
             "           [--stall-every N --stall-length N] [--reset-at CYCLE --rotate N]\n"
             "           [--samples N] [--channel C]... [--build full|nocross|nosnap] [--skip-cross]\n"
             "           [--measure --settle N] [--keep-going] [--set WORD=VALUE]\n"
-            "           [--probe CHANNEL] [--offload-shift N]\n"
+            "           [--probe CHANNEL] [--offload-shift N] [--mu-shift N]\n"
             "           [--watchdog N] [--ready-end CYCLE --expect-drops [--drop-clears N]]\n"
+            "           [--lock-within N] [--lock-bound C=N] [--never-lock] [--stay-locked]\n"
+            "           [--loss-within N --relock-within N] [--erasures] [--phase-jumps WINDOW]\n"
+            "           [--count NAME>=N] [--mer-pair C=R --max-mer-cost DB]\n"
             "           [--scenario NAME]\n"
             "           [+verilator+...]\n");
 }
@@ -77,8 +95,10 @@ static Options parse(int argc, char **argv)
         const std::string arg = argv[k];
         if (arg[0] == '+')
             continue;
-        if (k + 1 >= argc && arg != "--measure" && arg != "--skip-cross" && arg != "--keep-going" &&
-            arg != "--expect-drops")
+        const bool flag = arg == "--measure" || arg == "--skip-cross" || arg == "--keep-going" ||
+                          arg == "--expect-drops" || arg == "--never-lock" || arg == "--stay-locked" ||
+                          arg == "--erasures";
+        if (k + 1 >= argc && !flag)
             throw std::runtime_error("missing value for " + arg);
         if (arg == "--stim")              options.stim = argv[++k];
         else if (arg == "--test")         options.test = argv[++k];
@@ -101,8 +121,30 @@ static Options parse(int argc, char **argv)
         else if (arg == "--expect-drops") options.expect_drops = true;
         else if (arg == "--drop-clears")  options.drop_clears = std::stoi(argv[++k]);
         else if (arg == "--probe")        options.probe = std::stoi(argv[++k]);
+        else if (arg == "--lock-within")  options.lock_within = std::stol(argv[++k]);
+        else if (arg == "--never-lock")   options.never_lock = true;
+        else if (arg == "--stay-locked")  options.stay_locked = true;
+        else if (arg == "--loss-within")  options.loss_within = std::stol(argv[++k]);
+        else if (arg == "--relock-within") options.relock_within = std::stol(argv[++k]);
+        else if (arg == "--erasures")     options.erasures = true;
+        else if (arg == "--phase-jumps")  options.jump_window = std::stol(argv[++k]);
+        else if (arg == "--count")        options.counts.push_back(argv[++k]);
+        else if (arg == "--max-mer-cost") options.max_mer_cost = std::stod(argv[++k]);
+        else if (arg == "--lock-bound" || arg == "--mer-pair") {
+            const std::string value = argv[++k];
+            const size_t equals = value.find('=');
+            if (equals == std::string::npos)
+                throw std::runtime_error(arg + " takes C=N");
+            const int left = std::stoi(value.substr(0, equals));
+            const long right = std::stol(value.substr(equals + 1));
+            if (arg == "--lock-bound")
+                options.lock_bounds[left] = right;
+            else
+                options.mer_pairs.emplace_back(left, (int)right);
+        }
         else if (arg == "--channel")      options.channels.push_back(std::stoi(argv[++k]));
         else if (arg == "--offload-shift") options.offload_shift = std::stoi(argv[++k]);
+        else if (arg == "--mu-shift")     options.mu_shift = std::stoi(argv[++k]);
         else if (arg == "--set") {
             const std::string value = argv[++k];
             const size_t equals = value.find('=');
@@ -148,6 +190,9 @@ public:
             }
             if (!scoreboard_.check(data, bench_.ready_cycles()))
                 stop_ = true;
+            const int c = (int)(data >> 28 & 0xF);
+            if (data >> 35 & 1)
+                jumps_.push_back({c, (long)scoreboard_.channel(c).beats.size() - 1, -1});
         };
     }
 
@@ -166,6 +211,9 @@ private:
     void probe_status();
     bool final_checks();
     void report_measurements();
+    void read_jump_directions();
+    bool judge_targets();
+    bool target_missed(const std::string &what);
     bool fail(int channel, const std::string &what);
 
     int dut_channel(int stim_index) const { return (stim_index + rotate_) % 16; }
@@ -193,6 +241,16 @@ private:
     int clears_ = 0;
     int clears_under_drops_ = 0;
     std::string failure_;
+
+    // PHASE_JUMP beats with the direction read from STATE after each
+    struct JumpReport {
+        int channel;
+        long beat;
+        int plus;
+    };
+    std::vector<JumpReport> jumps_;
+    size_t jumps_read_ = 0;
+    std::map<std::string, uint32_t> counters_[16];   // RC counters as read at the end
 };
 
 bool Run::fail(int channel, const std::string &what)
@@ -222,6 +280,9 @@ void Run::configure(int rotate)
         if (options_.offload_shift >= 0)
             config.words[CFG_ADAPT] = (config.words[CFG_ADAPT] & ~(0x1Fu << 24)) |
                                       ((uint32_t)options_.offload_shift << 24);
+        if (options_.mu_shift >= 0)
+            config.words[CFG_ADAPT] = (config.words[CFG_ADAPT] & ~0x7FFFu) |
+                                      (uint32_t)options_.mu_shift * 0x421u;
         for (const auto &word : options_.overrides)
             config.words.at(word.first) = word.second;
         config.bank = default_bank(config.mf_bank());
@@ -518,6 +579,7 @@ bool Run::phase(int rotate, bool with_reset)
 
         if (options_.probe >= 0 && !probed_ && bench_.now() % 64 == 0)
             probe_status();
+        read_jump_directions();
         if (clears_ < options_.drop_clears && clear_interval_ && bench_.now() >= next_clear_) {
             next_clear_ += clear_interval_;
             if (!clear_drop_cause())
@@ -645,6 +707,10 @@ bool Run::final_checks()
         };
         for (const Word &word : words) {
             const uint32_t value = bench_.apb_read(status_addr(c, word.offset)) & word.mask;
+            counters_[c][word.name] = value;
+        }
+        for (const Word &word : words) {
+            const uint32_t value = counters_[c][word.name];
             if (value != (word.expected & word.mask)) {
                 char text[120];
                 snprintf(text, sizeof text, "%s reads 0x%x, model 0x%x", word.name, value,
@@ -674,6 +740,213 @@ void Run::report_measurements()
                channel.index, channel.qam, channel.esn0_db, m.beats, mer / 256.0,
                m.mer_soft_db, m.symbols, m.errors, m.ser(), m.lag, m.rotation, locks, locked_at);
     }
+}
+
+// -----------------------------------------------------------------------------
+// Lock and recovery targets
+// -----------------------------------------------------------------------------
+// STATE holds the direction of the last jump only, so it is read as soon as
+// the PHASE_JUMP beat has been taken.
+void Run::read_jump_directions()
+{
+    while (jumps_read_ < jumps_.size()) {
+        const size_t k = jumps_read_++;
+        const uint32_t state = bench_.apb_read(status_addr(jumps_[k].channel, ST_STATE));
+        jumps_[k].plus = (int)(state >> 8 & 1);
+    }
+}
+
+bool Run::target_missed(const std::string &what)
+{
+    printf("TARGET MISSED test %s: %s\n", options_.test.c_str(), what.c_str());
+    return false;
+}
+
+static long first_locked(const std::vector<Beat> &beats, long from)
+{
+    for (long n = std::max(from, 0L); n < (long)beats.size(); ++n)
+        if (beats[n].locked)
+            return n;
+    return -1;
+}
+
+static long first_unlocked(const std::vector<Beat> &beats, long from)
+{
+    for (long n = std::max(from, 0L); n < (long)beats.size(); ++n)
+        if (!beats[n].locked)
+            return n;
+    return -1;
+}
+
+// Beat n carries transmitted symbol n - lag. Event times are given in
+// transmitted symbols, so the lag found by the measurement moves them to beat
+// indices. A channel without lock has no lag and keeps the symbol index.
+bool Run::judge_targets()
+{
+    bool ok = true;
+    char text[300];
+    for (size_t n = 0; n < stim_.channels.size(); ++n) {
+        const StimChannel &channel = stim_.channels[n];
+        const int c = configs_.size() > n ? configs_[n].channel : dut_channel(channel.index);
+        const std::vector<Beat> &beats = scoreboard_.channel(c).beats;
+        const Measurement aligned = measure(beats, channel, 0);
+        const long lag = std::max(aligned.lag, 0L);
+        const long locked_at = first_locked(beats, 0);
+        const double percent = 100.0 * channel.carrier_hz / channel.rs_actual_hz;
+
+        // Lock time
+        const auto bound = options_.lock_bounds.find(channel.index);
+        const long lock_bound = bound != options_.lock_bounds.end() ? bound->second : options_.lock_within;
+        if (lock_bound || options_.never_lock) {
+            const bool late = locked_at < 0 || locked_at > lock_bound;
+            snprintf(text, sizeof text, "lock channel %d qam %d carrier %+.2f%% symbols %ld bound %ld%s",
+                     channel.index, channel.qam, percent, locked_at, options_.never_lock ? 0L : lock_bound,
+                     options_.never_lock ? (locked_at < 0 ? " never, as required" : " locked against the rule")
+                                         : (late ? (locked_at < 0 ? " never" : " late") : ""));
+            printf("%s\n", text);
+            if (options_.never_lock ? locked_at >= 0 : late)
+                ok = target_missed(text);
+        }
+
+        // Loss of lock once locked
+        if (options_.stay_locked) {
+            const long lost = locked_at < 0 ? -1 : first_unlocked(beats, locked_at);
+            snprintf(text, sizeof text, "stay locked channel %d: locked at %ld, first beat out of lock %ld",
+                     channel.index, locked_at, lost);
+            printf("%s\n", text);
+            if (locked_at < 0 || lost >= 0)
+                ok = target_missed(text);
+        }
+
+        // Dropouts
+        if (options_.loss_within || options_.relock_within)
+            for (const StimEvent &dropout : channel.dropouts) {
+                const long at = dropout.symbol + lag;
+                const bool before = at > 0 && at <= (long)beats.size() && beats[at - 1].locked;
+                const long lost = first_unlocked(beats, at);
+                const long back = lost < 0 ? -1 : first_locked(beats, lost);
+                bool first = false;
+                for (long k = std::max(lost, 0L); lost >= 0 && k <= (back < 0 ? lost : back); ++k)
+                    first |= beats[k].first;
+                snprintf(text, sizeof text,
+                         "dropout channel %d at symbol %ld (beat %ld): locked before %d, loss after %ld (bound %ld), "
+                         "LOCKED again after %ld (bound %ld), FIRST seen %d",
+                         channel.index, dropout.symbol, at, before, lost < 0 ? -1 : lost - at, options_.loss_within,
+                         back < 0 ? -1 : back - lost, options_.relock_within, first);
+                printf("%s\n", text);
+                if (!before || lost < 0 || lost - at > options_.loss_within || back < 0 ||
+                    (options_.relock_within && back - lost > options_.relock_within))
+                    ok = target_missed(text);
+            }
+
+        // Impulse bursts of 20 dB and more must be erased while they last.
+        if (options_.erasures)
+            for (const StimEvent &burst : channel.impulses) {
+                const long length = std::lround(burst.length_us * 1e-6 * channel.rs_actual_hz);
+                const long at = burst.symbol + lag;
+                const long end = std::min<long>(at + length + 512, (long)beats.size());
+                long erased = 0, missing = 0;
+                for (long k = std::max(at - 16, 0L); k < end; ++k)
+                    erased += beats[k].erasure;
+                for (long k = at + 8; k < at + length && k < (long)beats.size(); ++k)
+                    missing += !beats[k].erasure;
+                snprintf(text, sizeof text,
+                         "impulse channel %d at symbol %ld, %.1f us, %.0f dB: %ld ERASURE beats, %ld beats of the "
+                         "burst without ERASURE",
+                         channel.index, burst.symbol, burst.length_us, burst.value, erased, missing);
+                printf("%s\n", text);
+                if (burst.value >= 20.0 && (erased == 0 || missing > 0 || at >= (long)beats.size()))
+                    ok = target_missed(text);
+            }
+
+        // Phase jumps: each must be reported with its direction, and every
+        // other report counts as a false alarm.
+        if (options_.jump_window) {
+            std::vector<bool> matched(jumps_.size(), false);
+            long detected = 0, wrong = 0;
+            for (const StimEvent &jump : channel.phase_jumps) {
+                const long at = jump.symbol + lag;
+                for (size_t k = 0; k < jumps_.size(); ++k) {
+                    const JumpReport &report = jumps_[k];
+                    if (report.channel != c || matched[k] || report.beat < at || report.beat > at + options_.jump_window)
+                        continue;
+                    matched[k] = true;
+                    if (report.plus == (jump.value > 0))
+                        ++detected;
+                    else
+                        ++wrong;
+                    break;
+                }
+            }
+            long alarms = 0, locked = 0;
+            for (size_t k = 0; k < jumps_.size(); ++k)
+                alarms += jumps_[k].channel == c && !matched[k];
+            for (const Beat &beat : beats)
+                locked += beat.locked;
+            snprintf(text, sizeof text,
+                     "phase jumps channel %d qam %d: %ld of %zu detected with direction (rate %.3f), %ld with the "
+                     "wrong direction, %ld false alarms in %ld locked symbols (%.2e per symbol)",
+                     channel.index, channel.qam, detected, channel.phase_jumps.size(),
+                     channel.phase_jumps.empty() ? 0.0 : (double)detected / channel.phase_jumps.size(), wrong,
+                     alarms, locked, locked ? (double)alarms / locked : 0.0);
+            printf("%s\n", text);
+            if (detected < (long)channel.phase_jumps.size() || locked == 0)
+                ok = target_missed(text);
+        }
+
+        // Counter bounds, such as COLD>=1 or WARM=0
+        for (const std::string &rule : options_.counts) {
+            const size_t mark = rule.find_first_of("<>=");
+            const std::string name = rule.substr(0, mark);
+            const std::string relation = rule.substr(mark, rule[mark + 1] == '=' ? 2 : 1);
+            const long limit = std::stol(rule.substr(mark + relation.size()));
+            const auto found = counters_[c].find(name);
+            const bool read = found != counters_[c].end();
+            const long value = read ? (long)found->second : -1;
+            const bool holds = read && (relation == ">=" ? value >= limit
+                                        : relation == "<=" ? value <= limit
+                                        : relation == "=" ? value == limit
+                                        : relation == ">" ? value > limit : value < limit);
+            snprintf(text, sizeof text, "counter channel %d %s reads %s, rule %s", channel.index, name.c_str(),
+                     read ? std::to_string(value).c_str() : "nothing (not read)", rule.c_str());
+            printf("%s\n", text);
+            if (!holds)
+                ok = target_missed(text);
+        }
+    }
+
+    // MER cost of an impairment against a reference channel of the same run
+    for (const auto &pair : options_.mer_pairs) {
+        const StimChannel *test = nullptr, *reference = nullptr;
+        int test_c = -1, reference_c = -1;
+        for (size_t n = 0; n < stim_.channels.size(); ++n) {
+            if (stim_.channels[n].index == pair.first) {
+                test = &stim_.channels[n];
+                test_c = configs_[n].channel;
+            }
+            if (stim_.channels[n].index == pair.second) {
+                reference = &stim_.channels[n];
+                reference_c = configs_[n].channel;
+            }
+        }
+        if (!test || !reference) {
+            ok = target_missed("MER pair " + std::to_string(pair.first) + "=" + std::to_string(pair.second) +
+                               " names a channel that did not run");
+            continue;
+        }
+        const Measurement with = measure(scoreboard_.channel(test_c).beats, *test, options_.settle);
+        const Measurement without = measure(scoreboard_.channel(reference_c).beats, *reference, options_.settle);
+        const double cost = without.mer_soft_db - with.mer_soft_db;
+        snprintf(text, sizeof text,
+                 "MER channel %d %.2f dB over %ld beats, reference channel %d %.2f dB over %ld beats, cost %.2f dB "
+                 "(at most %.2f)",
+                 pair.first, with.mer_soft_db, with.beats, pair.second, without.mer_soft_db, without.beats, cost,
+                 options_.max_mer_cost);
+        printf("%s\n", text);
+        if (with.beats < 1000 || without.beats < 1000 || cost > options_.max_mer_cost)
+            ok = target_missed(text);
+    }
+    return ok;
 }
 
 bool Run::execute()
@@ -733,6 +1006,8 @@ bool Run::execute()
 
     if (options_.measure)
         report_measurements();
+    if (!judge_targets())
+        ok = false;
     for (const std::string &error : bench_.first_cycle_errors()) {
         printf("FAILURE test %s seed %llu: %s\n", options_.test.c_str(), (unsigned long long)options_.seed,
                error.c_str());

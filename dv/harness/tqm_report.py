@@ -19,20 +19,28 @@ SER_LOSS_DB = 1.0        # allowed implementation loss against theory
 FLOAT_WARMUP = 20000
 
 HEADER = (f"{'test':<14} {'ch':>3} {'qam':>4} {'Es/N0':>6} {'MER reg':>8} {'MER soft':>9} "
-          f"{'reference':>10} {'symbols':>8} {'errors':>7} {'SER':>9} {'loss dB':>8} {'locks':>5}  verdict")
+          f"{'reference':>10} {'symbols':>8} {'errors':>7} {'SER':>9} {'loss dB':>8} {'locks':>5} "
+          f"{'lock at':>8} {'bound':>7}  verdict")
 
 
 # -----------------------------------------------------------------------------
 # Harness output
 # -----------------------------------------------------------------------------
 def parse_output(text):
-    """Test name, case name, measure rows and scoreboard verdict of one run."""
+    """Test name, case name, measure rows and scoreboard verdict of one run.
+
+    The lock bound of a channel comes from the harness line that judged its
+    lock time, and is 0 when the run set none.
+    """
     head = re.search(r"^test (\S+) seed \d+ case (\S+)", text, re.M)
     rows = []
+    bounds = {int(match.group(1)): int(match.group(2)) for match in
+              re.finditer(r"^lock channel (\d+) .* bound (\d+)", text, re.M)}
     for line in text.splitlines():
         if line.startswith("measure "):
             words = line.split()[1:]
             rows.append({key: float(value) for key, value in zip(words[::2], words[1::2])})
+            rows[-1]["bound"] = bounds.get(int(rows[-1]["channel"]), 0)
     passed = re.search(r"^PASS$", text, re.M) is not None
     test, case = (head.group(1), head.group(2)) if head else (None, None)
     return test, case, rows, passed
@@ -80,14 +88,21 @@ def judge(test, case, rows, stim):
                     f"allowed shortfall {MER_MARGIN_DB} dB")
         if row["symbols"] > 0 and row["errors"] > 0:
             loss_text = f"{esn0 - esn0_for_ser(order, row['errors'] / row['symbols']):.2f}"
-        if row["symbols"] <= 0:
+        locked_at, bound = int(row.get("locked_at", -1)), int(row["bound"])
+        if row["symbols"] <= 0 or locked_at < 0:
             verdict = "no lock"
+            missed.append(f"TARGET MISSED {test} channel {channel}: never locked")
+        elif bound and locked_at > bound:
+            verdict = "late lock"
+            missed.append(f"TARGET MISSED {test} channel {channel}: locked after {locked_at} symbols, "
+                          f"bound {bound}")
         key = (order, esn0)
         errors, symbols = totals.get(key, (0, 0))
         totals[key] = (errors + int(row["errors"]), symbols + int(row["symbols"]))
         lines.append(f"{test:<14} {channel:>3} {order:>4} {esn0:>6.1f} {row['mer_reg_db']:>8.2f} "
                      f"{row['mer_soft_db']:>9.2f} {ref_text:>10} {int(row['symbols']):>8} "
-                     f"{int(row['errors']):>7} {row['ser']:>9.2e} {loss_text:>8} {int(row.get('locks', 0)):>5}  {verdict}")
+                     f"{int(row['errors']):>7} {row['ser']:>9.2e} {loss_text:>8} {int(row.get('locks', 0)):>5} "
+                     f"{locked_at:>8} {bound if bound else '-':>7}  {verdict}")
 
     if test.startswith("ser"):
         locked = sum(1 for row in rows if row["symbols"] > 0)
@@ -103,6 +118,10 @@ def judge(test, case, rows, stim):
                     f"{details['theory']:.2e} to {details['theory_with_loss']:.2e} with "
                     f"{SER_LOSS_DB} dB loss")
             lines.append(f"{test:<14} total {text}: {'agrees' if agrees else 'differs'}")
+            loss = (f"{esn0 - esn0_for_ser(order, errors / symbols):.2f} dB" if errors
+                    else "below the resolution of the run")
+            lines.append(f"{test:<14} {order}-QAM at {esn0:.1f} dB: implementation loss {loss}, "
+                         f"allowance {SER_LOSS_DB:.1f} dB")
             if not agrees:
                 missed.append(f"TARGET MISSED {test}: {text}")
     return lines, missed
