@@ -628,11 +628,56 @@ bool Scenario::regs()
     launch(mask);
     if (!failure_.empty() || !advance(60000))
         return false;
+
+    // RESTART_PENDING around a request: reads back to back before and after
+    // the write, with samples arriving one per cycle so that the first one
+    // kept brackets the restart cycle.
+    const int pending_channel = __builtin_ctz(mask);
+    hold_input(pending_channel);
+    bench_.burst(pending_channel, 12);
+    const uint32_t state_before = read(TQM_STAT(pending_channel, TQM_STAT_STATE));
+    bench_.apb_write(TQM_CH_RESTART, 1u << pending_channel);
+    const uint64_t request = bench_.apb_cycle();
+    const uint32_t state_after = read(TQM_STAT(pending_channel, TQM_STAT_STATE));
+    const uint64_t after_cycle = bench_.apb_cycle();
+    Segment pending_segment;
+    pending_segment.from = request - 4;
+    pending_segment.configs = {tracks_[pending_channel].shadow};
+    pending_segment.to = poll_restart(pending_channel);
+    tracks_[pending_channel].segments.push_back(pending_segment);
+    release_input(pending_channel, request);
+    if (!advance(20000))
+        return false;
+
     for (int c = 0; c < 16; ++c)
         if (mask >> c & 1)
             hold_input(c);
     if (!drain(5000) || !check_tracks())
         return false;
+
+    // The read before the write ends two cycles ahead of the write's access
+    // cycle and the read after it two cycles behind, the closest the port
+    // allows. The flag must read set in the later read unless the restart
+    // had run by then.
+    {
+        const Segment &segment = tracks_[pending_channel].segments.back();
+        const std::vector<uint64_t> &accepted = bench_.accepted(pending_channel);
+        const uint64_t first = accepted[segment.chosen_sample];
+        const uint64_t previous = segment.chosen_sample ? accepted[segment.chosen_sample - 1] : 0;
+        const bool set_before = state_before & TQM_STATE_RESTART;
+        const bool set_after = state_after & TQM_STATE_RESTART;
+        printf("RESTART_PENDING of channel %d: request in cycle %llu, read %d in cycle %llu and %d in cycle %llu, "
+               "restart between cycles %llu and %llu\n",
+               pending_channel, (unsigned long long)request, set_before, (unsigned long long)(request - 2), set_after,
+               (unsigned long long)after_cycle, (unsigned long long)previous, (unsigned long long)first);
+        if (set_before)
+            return fail("RESTART_PENDING reads set before the request");
+        if (previous >= after_cycle && !set_after)
+            return fail("RESTART_PENDING reads clear in the cycle " + std::to_string(after_cycle - request) +
+                        " after the request, before the restart ran");
+        if (first < after_cycle && set_after)
+            return fail("RESTART_PENDING reads set after the restart ran");
+    }
 
     size_t beats = 0;
     for (int c = 0; c < 16; ++c)
