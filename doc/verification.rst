@@ -32,14 +32,15 @@ which includes the ppm offset. The steps are applied in the order below.
 5. AWGN is added.
 6. Impulse bursts add complex Gaussian noise whose power, after the channelizer
    filter, is the given level above the signal power.
-7. The carrier is applied: a random start phase, the carrier offset, residual
+7. Level steps scale everything from their symbol on.
+8. The carrier is applied: a random start phase, the carrier offset, residual
    FM, the listed phase jumps, and a random phase step at the end of every
    dropout.
-8. The channelizer filter band-limits signal, noise and impairments.
-9. A 16-tap Kaiser-windowed sinc interpolator with 1,024 phases resamples the
+9. The channelizer filter band-limits signal, noise and impairments.
+10. A 16-tap Kaiser-windowed sinc interpolator with 1,024 phases resamples the
    result to Fs. The symbol timing jumps by a random fraction of a symbol at
    the end of every dropout.
-10. The samples are scaled to the input level, rounded, and clipped to 12 bits.
+11. The samples are scaled to the input level, rounded, and clipped to 12 bits.
 
 Es/N0 is referred to the received symbol energy, echoes included, so a channel
 without impairments shows Es/N0 as the MER of an ideal matched filter. The
@@ -144,6 +145,9 @@ the channel index, so adding a channel never changes the others.
      - none
    * - ``phase_jumps``
      - [symbol, degrees]
+     - none
+   * - ``level_steps``
+     - [symbol, dB], a gain step of signal, noise and bursts together
      - none
 
 2.3 Output Files
@@ -680,8 +684,13 @@ W1C are weaker than the rule.
 A test run with ``--measure`` is started by ``dv/harness/tqm_report.py``,
 which passes the harness output on and then checks the targets. The MER must
 lie within 0.5 dB of the floating-point receiver on the same channels, and the
-SER of all locked channels together must agree with theory within 1 dB of
-implementation loss at 99 % confidence. A missed target is printed as a line
+SER of all channels together must agree with theory within 1 dB of
+implementation loss at 99 % confidence. Every channel of a measure test must
+reach LOCKED within the bound that ``--lock-within`` gives, 10,000 symbols at
+present for every constellation, and a channel that never locks fails the test
+instead of leaving the average. The report prints the lock time of each channel
+and, for each mode, the implementation loss (the Es/N0 at which theory gives
+the measured SER, less the Es/N0 of the case) beside the 1 dB allowance. A missed target is printed as a line
 beginning with ``TARGET MISSED`` and fails the test, even when every beat
 matched the model.
 
@@ -691,12 +700,12 @@ issue. They run as the others, but their verdict is written as
 the results file, so that neither fails ``make test``. A test is placed in
 this group only when its scoreboard passes and a target listed below is
 missed, or when a directed test finds a design issue, never to hide a
-harness fault. The group is empty at present, because ``mer256_ci`` and
-``ser256_ci`` meet their targets with the timing-loop gears and the restart
-cases pass with the input held across the restart.
+harness fault. The recovery tests of Section 5.6 that need the frequency
+detector, the sweep or the WARM and COLD states are placed in it until the
+recovery machinery is in the engine.
 
-``make test-top-long`` runs ``mer256`` and the ten SER cases under the same
-targets and prints one table over all of them.
+``make test-top-long`` runs ``mer256``, the ten SER cases and the long recovery
+tests under the same targets and prints one table over the measure tests.
 
 4.5 Measurements
 ----------------
@@ -874,31 +883,119 @@ drive into, and the clamps of the frequency detector, which the engine does
 not instantiate yet. The figures come from ``make coverage`` in a CI run on a
 clean clone, in which every cover point of Section 5.3 was hit.
 
-5.5 Planned Tests
------------------
+5.5 Lock and Recovery Targets
+-----------------------------
 
-The recovery machinery is specified in the Recovery chapter of the Datapath
-Specification but not yet built into the engine, so its tests are planned and
-not run. The table lists them with the requirement or review case each one
-covers.
+The harness judges the lock and recovery targets from the output beats of the
+design and from the counters read at the end, after every beat and counter has
+been matched with the model. The model therefore predicts each outcome bit for
+bit, while the target itself is checked on the design. Event times of a case
+are given in transmitted symbols and are moved to beat indices by the lag of
+the symbol alignment. The options are listed below, and each failure is
+printed as a line beginning with ``TARGET MISSED``.
 
-=====================================  ==================================================
-Planned test                           Covers
-=====================================  ==================================================
-pull-in at ±5% and ±18% of Rs          LMS lock within 100,000 and 400,000 symbols, at
-                                       64- and 256-QAM, 1 and 7 MBd, both signs
-residual FM, 100 kHz peak to peak      at most 1 dB of MER at 256-QAM, 1 and 7 MBd
-10 us dropout                          loss declared within 2,048 symbols, warm
-                                       reacquisition within 20,000 symbols
-CableLabs 2 echo with the sweep        late acquisition with the DFE (second design
-                                       review, first design change review case 2)
-impulse 20 dB above the signal         stays LOCKED, ERASURE on the affected beats
-impulse at the steepest FM slope       DCO coast during a freeze (second review case 4)
-+90 and -90 degree phase jumps         detection with direction, false alarms
-+10 dB level step                      maximum freeze length and reseeding
-16-QAM at +18% with the sweep at 0     band-edge check rejects the Rs/4 lock (second
-                                       review case 1)
-coefficient blow-up in TRACK           divergence to COLD from every active state
-                                       (second review case 2)
-warm reacquisition at +12%             saved coefficients and frequency restored
-=====================================  ==================================================
+=========================  ====================================================
+Option                     Check on every channel of the run
+=========================  ====================================================
+``--lock-within N``        first LOCKED beat at most N symbols after the start,
+                           ``--lock-bound C=N`` sets the bound of channel C
+``--never-lock``           no LOCKED beat in the whole run
+``--stay-locked``          no beat out of lock after the first LOCKED beat
+``--loss-within N``        LOCKED before each dropout, and LOCKED clear at most
+                           N symbols after its start
+``--relock-within N``      LOCKED again at most N symbols after that loss, 0
+                           for any time before the end of the run
+``--erasures``             ERASURE on every beat from 8 symbols after the start
+                           of each burst of 20 dB or more to its end, and on at
+                           least one beat near it
+``--phase-jumps W``        a PHASE_JUMP beat at most W symbols after each listed
+                           jump, with the direction of STATE bit 8 read right
+                           after the beat, and every other PHASE_JUMP beat
+                           counted as a false alarm
+``--count NAME>=K``        the counter NAME (WARM, COLD, DIVERGE, PHASE_JUMP,
+                           IMPULSE, LOCKS, LOCK_LOSS) against K, also with
+                           ``<=``, ``=``, ``<`` and ``>``
+``--mer-pair C=R``         MER of channel C from the soft outputs after the
+                           settling count at most ``--max-mer-cost`` below that
+                           of channel R
+``--mu-shift N``           all three equalizer step shifts set to N, to force a
+                           coefficient blow-up
+=========================  ====================================================
+
+A channel's symbol rate reaches the design only through Fs/Rs and its loop
+settings, so the 1 MBd channels are generated at Fs/Rs of 2.86 and presented
+at 20 Msps. A symbol then takes 68.6 cycles at every rate, and impairments keep
+their length in symbols. The sweep tests write the default sweep of the
+Recovery chapter (step 2621, range 10486, dwell 512) into SWEEP_RANGE and
+SWEEP_DWELL on both sides.
+
+5.6 Recovery Tests
+------------------
+
+The recovery tests are listed below with their group and the target of each.
+CI versions are cut to run in under about 5 minutes at 20,000 cycles per
+second, and the full lengths are in group ``long``.
+
+=================  =====  ==================================================
+Test               Group  Case and target
+=================  =====  ==================================================
+pullin_ci          known  ``pullin_ci``, 64- and 256-QAM at 7 MBd from -4 to
+                          +5 % of Rs, LOCKED within 100,000 symbols over a
+                          run of 50,000
+pullin5            long   ``pullin5``, ±2.5 and ±5 %, 1 and 7 MBd, LOCKED
+                          within 100,000 symbols
+pullin18           long   ``pullin18``, ±12 and ±18 %, 1 and 7 MBd, LOCKED
+                          within 400,000 symbols
+fm_ci              ci     ``fm_ci``, 100 kHz peak to peak at 256-QAM and
+                          31.4 dB, 1 and 7 MBd, at most 1 dB of MER against
+                          a channel without FM
+fm100k_7mbd,       long   the same over 120,000 and 60,000 symbols
+fm100k_1mbd
+dropout_ci         known  ``dropout_ci``, 10 us dropout, loss within 2,048
+                          symbols, LOCKED again within 20,000, WARM counted
+dropout            long   ``dropout``, the same over 60,000 symbols
+echo_sweep_ci,     known, ``echo_sweep``, CableLabs 2 echo at 64- and
+echo_sweep         long   256-QAM with the carrier ±5 % off, LOCKED within
+                          100,000 symbols (50,000 in CI)
+impulse_ci         known  ``impulse_ci``, bursts of 1 and 5 us at 20 dB,
+                          channel stays LOCKED, ERASURE over the bursts
+impulse            long   ``impulse``, the same with a 10 dB burst as well
+phase_jump_ci      known  ``phase_jump_ci``, +90 and -90 degrees at 16- and
+                          256-QAM, each reported with its direction
+phase_jump_p90,    long   nine jumps of one sign on each channel
+phase_jump_m90
+phase_jump_fa      long   ``phase_jump_fa``, 200,000 symbols with residual FM
+                          and no jump, false alarms printed
+level_step_ci      ci     ``level_step``, +10 dB from -24 dBFS in acquisition
+                          and once locked, channel locks and stays LOCKED
+hum_ci             ci     ``hum_ci``, 6 % sine, triangle and square hum, MER
+                          printed against a channel without hum, at most
+                          1 dB apart
+hum_sine to        long   the hum cases, channel stays LOCKED
+hum_square
+cold_early_ci      known  ``cold_early``, SAVE_MER set to 0xFFFF so that no
+                          save is made, dropout leads to COLD and LOCKED
+                          again, no WARM
+warm12             long   ``warm12``, warm reacquisition at +12 % with the
+                          sweep on, within 20,000 symbols
+band_edge_ci       known  ``band_edge``, 16-QAM at +18 % with the sweep at
+                          position 0, never LOCKED, COLD counted
+false_lock         long   ``false_lock``, the same with the sweep on, LOCKED
+                          within 400,000 symbols after at least one COLD
+diverge_ci         known  ``diverge``, every step shift 0, DIVERGE and COLD
+                          counted
+=================  =====  ==================================================
+
+The MER figures, the lock times, the detection and false-alarm rates and the
+counters are measured on the design. The model predicts the same beats and
+counters, so a scoreboard mismatch fails the test before a target is judged.
+The lock and loss bounds are the figures of the requirements. The 1 dB bound
+of the hum test is the one of the FM target, because no figure is given for
+hum. The register map gives no means to force a false lock or a blow-up
+directly, so the tests use the configuration words above.
+
+The register test ``regs`` also reads RESTART_PENDING of a running channel
+back to back around a CH_RESTART write, two cycles before and two cycles after
+the write's access cycle, which is the closest the port allows. The flag must
+read clear before the write, and set after it unless the first sample kept
+shows that the restart had already run.
