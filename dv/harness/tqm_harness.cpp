@@ -937,13 +937,20 @@ bool Run::judge_targets()
         const Measurement with = measure(scoreboard_.channel(test_c).beats, *test, options_.settle);
         const Measurement without = measure(scoreboard_.channel(reference_c).beats, *reference, options_.settle);
         const double cost = without.mer_soft_db - with.mer_soft_db;
+        if (with.beats < 1000 || without.beats < 1000) {
+            snprintf(text, sizeof text, "MER pair %d=%d: %ld and %ld locked beats after the settling, too few",
+                     pair.first, pair.second, with.beats, without.beats);
+            printf("%s\n", text);
+            ok = target_missed(text);
+            continue;
+        }
         snprintf(text, sizeof text,
                  "MER channel %d %.2f dB over %ld beats, reference channel %d %.2f dB over %ld beats, cost %.2f dB "
                  "(at most %.2f)",
                  pair.first, with.mer_soft_db, with.beats, pair.second, without.mer_soft_db, without.beats, cost,
                  options_.max_mer_cost);
         printf("%s\n", text);
-        if (with.beats < 1000 || without.beats < 1000 || cost > options_.max_mer_cost)
+        if (cost > options_.max_mer_cost)
             ok = target_missed(text);
     }
     return ok;
