@@ -912,9 +912,9 @@ Option                     Check on every channel of the run
                            jump, with the direction of STATE bit 8 read right
                            after the beat, and every other PHASE_JUMP beat
                            counted as a false alarm
-``--count NAME>=K``        the counter NAME (WARM, COLD, DIVERGE, PHASE_JUMP,
-                           IMPULSE, LOCKS, LOCK_LOSS) against K, also with
-                           ``<=``, ``=``, ``<`` and ``>``
+``--count NAME:MIN:MAX``   the counter NAME (WARM, COLD, DIVERGE, PHASE_JUMP,
+                           IMPULSE, LOCKS, LOCK_LOSS) from MIN to MAX, either
+                           of which may be left empty
 ``--mer-pair C=R``         MER of channel C from the soft outputs after the
                            settling count at most ``--max-mer-cost`` below that
                            of channel R

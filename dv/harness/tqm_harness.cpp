@@ -67,7 +67,7 @@ struct Options {
     long relock_within = 0;              // back to LOCKED after that loss
     bool erasures = false;               // ERASURE over every 20 dB burst
     long jump_window = 0;                // PHASE_JUMP after a listed jump
-    std::vector<std::string> counts;     // counter bounds such as COLD>=1
+    std::vector<std::string> counts;     // counter bounds such as COLD:1: or WARM::0
     std::vector<std::pair<int, int>> mer_pairs;   // channel against its reference
     double max_mer_cost = 1.0;
 };
@@ -83,7 +83,7 @@ static void usage()
             "           [--watchdog N] [--ready-end CYCLE --expect-drops [--drop-clears N]]\n"
             "           [--lock-within N] [--lock-bound C=N] [--never-lock] [--stay-locked]\n"
             "           [--loss-within N --relock-within N] [--erasures] [--phase-jumps WINDOW]\n"
-            "           [--count NAME>=N] [--mer-pair C=R --max-mer-cost DB]\n"
+            "           [--count NAME:MIN:MAX] [--mer-pair C=R --max-mer-cost DB]\n"
             "           [--scenario NAME]\n"
             "           [+verilator+...]\n");
 }
@@ -894,21 +894,25 @@ bool Run::judge_targets()
                 ok = target_missed(text);
         }
 
-        // Counter bounds, such as COLD>=1 or WARM=0
+        // Counter bounds NAME:MIN:MAX, either bound may be left empty
         for (const std::string &rule : options_.counts) {
-            const size_t mark = rule.find_first_of("<>=");
-            const std::string name = rule.substr(0, mark);
-            const std::string relation = rule.substr(mark, rule[mark + 1] == '=' ? 2 : 1);
-            const long limit = std::stol(rule.substr(mark + relation.size()));
+            const size_t first = rule.find(':');
+            const size_t second = first == std::string::npos ? first : rule.find(':', first + 1);
+            if (second == std::string::npos) {
+                ok = target_missed("counter rule " + rule + " is not NAME:MIN:MAX");
+                continue;
+            }
+            const std::string name = rule.substr(0, first);
+            const std::string low = rule.substr(first + 1, second - first - 1);
+            const std::string high = rule.substr(second + 1);
             const auto found = counters_[c].find(name);
             const bool read = found != counters_[c].end();
             const long value = read ? (long)found->second : -1;
-            const bool holds = read && (relation == ">=" ? value >= limit
-                                        : relation == "<=" ? value <= limit
-                                        : relation == "=" ? value == limit
-                                        : relation == ">" ? value > limit : value < limit);
-            snprintf(text, sizeof text, "counter channel %d %s reads %s, rule %s", channel.index, name.c_str(),
-                     read ? std::to_string(value).c_str() : "nothing (not read)", rule.c_str());
+            const bool holds = read && (low.empty() || value >= std::stol(low)) &&
+                               (high.empty() || value <= std::stol(high));
+            snprintf(text, sizeof text, "counter channel %d %s reads %s, allowed %s to %s", channel.index,
+                     name.c_str(), read ? std::to_string(value).c_str() : "nothing (not read)",
+                     low.empty() ? "0" : low.c_str(), high.empty() ? "any" : high.c_str());
             printf("%s\n", text);
             if (!holds)
                 ok = target_missed(text);
