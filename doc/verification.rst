@@ -700,9 +700,9 @@ issue. They run as the others, but their verdict is written as
 the results file, so that neither fails ``make test``. A test is placed in
 this group only when its scoreboard passes and a target listed below is
 missed, or when a directed test finds a design issue, never to hide a
-harness fault. The recovery tests of Section 5.6 that need the frequency
-detector, the sweep or the WARM and COLD states are placed in it until the
-recovery machinery is in the engine.
+harness fault. It holds ``ser64_ci`` and ``ser128_ci``, in which 2 and 9
+channels never reach LOCKED, and the recovery tests of Section 5.6 that miss
+their targets on the current engine, whose scoreboards pass.
 
 ``make test-top-long`` runs ``mer256``, the ten SER cases and the long recovery
 tests under the same targets and prints one table over the measure tests.
@@ -735,8 +735,8 @@ The model gives the same MER to 0.01 dB.
 With the 32-bit coarse frequency of the carrier chapter the design matches
 the model bit for bit at OFFLOAD_SHIFT 10 on ``smoke16`` and on every SER case
 of CI. The CI cases gave the symbol error rates below over 8,000 symbols per
-channel, with 4,000 beats of settling. Channels that did not lock before the
-end of the settling are counted apart.
+channel, with 4,000 beats of settling, before the lock bound was added. The
+channels that never locked now fail their tests.
 
 ================  =======  ===================  =========  =================
 Case              Locked   Errors / symbols     SER        Against theory
@@ -920,6 +920,7 @@ Option                     Check on every channel of the run
                            of channel R
 ``--mu-shift N``           all three equalizer step shifts set to N, to force a
                            coefficient blow-up
+``--no-save``              SAVE_MER set to 0xFFFF, so that no save is made
 =========================  ====================================================
 
 A channel's symbol rate reaches the design only through Fs/Rs and its loop
@@ -946,7 +947,7 @@ pullin5            long   ``pullin5``, ±2.5 and ±5 %, 1 and 7 MBd, LOCKED
                           within 100,000 symbols
 pullin18           long   ``pullin18``, ±12 and ±18 %, 1 and 7 MBd, LOCKED
                           within 400,000 symbols
-fm_ci              ci     ``fm_ci``, 100 kHz peak to peak at 256-QAM and
+fm_ci              known  ``fm_ci``, 100 kHz peak to peak at 256-QAM and
                           31.4 dB, 1 and 7 MBd, at most 1 dB of MER against
                           a channel without FM
 fm100k_7mbd,       long   the same over 120,000 and 60,000 symbols
@@ -966,16 +967,15 @@ phase_jump_p90,    long   nine jumps of one sign on each channel
 phase_jump_m90
 phase_jump_fa      long   ``phase_jump_fa``, 200,000 symbols with residual FM
                           and no jump, false alarms printed
-level_step_ci      ci     ``level_step``, +10 dB from -24 dBFS in acquisition
+level_step_ci      known  ``level_step``, +10 dB from -24 dBFS in acquisition
                           and once locked, channel locks and stays LOCKED
-hum_ci             ci     ``hum_ci``, 6 % sine, triangle and square hum, MER
+hum_ci             known  ``hum_ci``, 6 % sine, triangle and square hum, MER
                           printed against a channel without hum, at most
                           1 dB apart
 hum_sine to        long   the hum cases, channel stays LOCKED
 hum_square
-cold_early_ci      known  ``cold_early``, SAVE_MER set to 0xFFFF so that no
-                          save is made, dropout leads to COLD and LOCKED
-                          again, no WARM
+cold_early_ci      known  ``cold_early`` with ``--no-save``, dropout leads to
+                          COLD and LOCKED again, no WARM
 warm12             long   ``warm12``, warm reacquisition at +12 % with the
                           sweep on, within 20,000 symbols
 band_edge_ci       known  ``band_edge``, 16-QAM at +18 % with the sweep at

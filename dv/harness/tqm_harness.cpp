@@ -50,6 +50,7 @@ struct Options {
     int probe = -1;                // channel whose status words are compared in flight
     int offload_shift = -1;        // ADAPT.OFFLOAD_SHIFT for every channel, -1 for the preset
     int mu_shift = -1;             // all three ADAPT step shifts, -1 for the presets
+    bool no_save = false;          // SAVE_MER at its maximum, so that no save is made
     std::vector<std::pair<int, uint32_t>> overrides;   // configuration words set by hand
     long settle = 0;               // beats skipped before measuring
     uint64_t watchdog = 20000;     // ready cycles without a due beat
@@ -79,7 +80,7 @@ static void usage()
             "           [--stall-every N --stall-length N] [--reset-at CYCLE --rotate N]\n"
             "           [--samples N] [--channel C]... [--build full|nocross|nosnap] [--skip-cross]\n"
             "           [--measure --settle N] [--keep-going] [--set WORD=VALUE]\n"
-            "           [--probe CHANNEL] [--offload-shift N] [--mu-shift N]\n"
+            "           [--probe CHANNEL] [--offload-shift N] [--mu-shift N] [--no-save]\n"
             "           [--watchdog N] [--ready-end CYCLE --expect-drops [--drop-clears N]]\n"
             "           [--lock-within N] [--lock-bound C=N] [--never-lock] [--stay-locked]\n"
             "           [--loss-within N --relock-within N] [--erasures] [--phase-jumps WINDOW]\n"
@@ -97,7 +98,7 @@ static Options parse(int argc, char **argv)
             continue;
         const bool flag = arg == "--measure" || arg == "--skip-cross" || arg == "--keep-going" ||
                           arg == "--expect-drops" || arg == "--never-lock" || arg == "--stay-locked" ||
-                          arg == "--erasures";
+                          arg == "--erasures" || arg == "--no-save";
         if (k + 1 >= argc && !flag)
             throw std::runtime_error("missing value for " + arg);
         if (arg == "--stim")              options.stim = argv[++k];
@@ -145,6 +146,7 @@ static Options parse(int argc, char **argv)
         else if (arg == "--channel")      options.channels.push_back(std::stoi(argv[++k]));
         else if (arg == "--offload-shift") options.offload_shift = std::stoi(argv[++k]);
         else if (arg == "--mu-shift")     options.mu_shift = std::stoi(argv[++k]);
+        else if (arg == "--no-save")      options.no_save = true;
         else if (arg == "--set") {
             const std::string value = argv[++k];
             const size_t equals = value.find('=');
@@ -280,6 +282,8 @@ void Run::configure(int rotate)
         if (options_.offload_shift >= 0)
             config.words[CFG_ADAPT] = (config.words[CFG_ADAPT] & ~(0x1Fu << 24)) |
                                       ((uint32_t)options_.offload_shift << 24);
+        if (options_.no_save)
+            config.words[CFG_LOCK_MER] |= 0xFFFF0000u;
         if (options_.mu_shift >= 0)
             config.words[CFG_ADAPT] = (config.words[CFG_ADAPT] & ~0x7FFFu) |
                                       (uint32_t)options_.mu_shift * 0x421u;
