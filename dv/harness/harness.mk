@@ -30,6 +30,7 @@ top_tests = $(shell awk '!/^\#/ && NF && $$2 == "$(1)" { print $$1 }' $(TOP_LIST
 TOP_CI_TESTS    := $(call top_tests,ci)
 TOP_KNOWN_TESTS := $(call top_tests,known)
 TOP_LONG_TESTS  := $(call top_tests,long)
+TOP_LONG_MEASURE := $(shell awk '!/^\#/ && $$2 == "long" && / --measure/ { print $$1 }' $(TOP_LIST))
 
 .PHONY: test-top test-top-long
 
@@ -90,10 +91,13 @@ $(foreach test,$(TOP_KNOWN_TESTS),$(eval $(call top_known_rule,$(test))))
 test-top: $(TOP_CI_TESTS:%=top-%) $(TOP_KNOWN_TESTS:%=top-%)
 	@cat /dev/null $(TOP_KNOWN_TESTS:%=$(TEST_DIR)/top-%/verdict.txt) > $(TOP_KNOWN)
 
-# MER and SER runs, outside CI
+# MER, SER and recovery runs, outside CI. The pull-in and false-lock runs of
+# 420,000 symbols take about 30 minutes each.
+TOP_LONG_TIMEOUT ?= 3600
+
 test-top-long:
 	@mkdir -p $(TEST_DIR) && touch $(RESULTS)
-	@$(MAKE) --no-print-directory -k $(TOP_LONG_TESTS:%=top-%); status=$$?; \
+	@$(MAKE) --no-print-directory -k TEST_TIMEOUT=$(TOP_LONG_TIMEOUT) $(TOP_LONG_TESTS:%=top-%); status=$$?; \
 	python3 dv/harness/tqm_report.py --stim $(TOP_STIM_DIR) \
-	  $(TOP_LONG_TESTS:%=$(TEST_DIR)/top-%/log.txt) | tee $(TEST_DIR)/top-long-report.txt || status=1; \
+	  $(TOP_LONG_MEASURE:%=$(TEST_DIR)/top-%/log.txt) | tee $(TEST_DIR)/top-long-report.txt || status=1; \
 	exit $$status
