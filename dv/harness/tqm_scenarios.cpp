@@ -421,25 +421,29 @@ bool Scenario::check_counters_clean(int c)
     return true;
 }
 
-// A channel that ran one segment with no reacquisition, divergence, phase
-// jump or impulse in its model run must read zero in those counters and in
-// STICKY bit 4.
+// A channel whose segments hold no reacquisition, divergence, phase jump or
+// impulse in their model runs must read zero in those counters and in STICKY
+// bit 4.
 bool Scenario::check_reports_quiet(int c)
 {
     const Track &track = tracks_[c];
-    if (track.segments.size() != 1)
-        return fail("channel " + std::to_string(c) + " ran " + std::to_string(track.segments.size()) +
-                    " segments, expected one");
-    const Segment &segment = track.segments[0];
-    Channel model(segment.configs[segment.chosen_config]);
-    std::vector<Beat> beats;
-    for (size_t k = segment.chosen_sample; k < bench_.accepted(c).size(); ++k) {
-        beats.clear();
-        model.push(track.stim->i[k], track.stim->q[k], beats);
+    if (track.segments.empty())
+        return fail("channel " + std::to_string(c) + " ran no segment");
+    for (size_t n = 0; n < track.segments.size(); ++n) {
+        const Segment &segment = track.segments[n];
+        const size_t end = n + 1 < track.segments.size() ? track.segments[n + 1].chosen_sample
+                                                         : bench_.accepted(c).size();
+        Channel model(segment.configs[segment.chosen_config]);
+        std::vector<Beat> beats;
+        for (size_t k = segment.chosen_sample; k < end; ++k) {
+            beats.clear();
+            model.push(track.stim->i[k], track.stim->q[k], beats);
+        }
+        const ChannelStatus &want = model.status();
+        if (want.warm || want.cold || want.diverge || want.phase_jump || want.impulse ||
+            (want.sticky & TQM_STICKY_IMPULSE))
+            return fail("model of channel " + std::to_string(c) + " reports an event the traffic should not hold");
     }
-    const ChannelStatus &want = model.status();
-    if (want.warm || want.cold || want.diverge || want.phase_jump || want.impulse || (want.sticky & TQM_STICKY_IMPULSE))
-        return fail("model of channel " + std::to_string(c) + " reports an event the traffic should not hold");
 
     static const struct {
         uint32_t offset;
