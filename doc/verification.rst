@@ -700,9 +700,9 @@ issue. They run as the others, but their verdict is written as
 the results file, so that neither fails ``make test``. A test is placed in
 this group only when its scoreboard passes and a target listed below is
 missed, or when a directed test finds a design issue, never to hide a
-harness fault. It holds ``ser64_ci`` and ``ser128_ci``, in which 2 and 9
-channels never reach LOCKED, and the recovery tests of Section 5.6 that miss
-their targets on the current engine, whose scoreboards pass.
+harness fault. It holds ``ser32_ci`` to ``ser256_ci``, in which 1, 2, 9 and 1
+channels never reach LOCKED, and the recovery tests of Section 5.6, which
+miss their targets on the current engine while their scoreboards pass.
 
 ``make test-top-long`` runs ``mer256``, the ten SER cases and the long recovery
 tests under the same targets and prints one table over the measure tests.
