@@ -35,6 +35,12 @@ rtl/if/tqm_slot_if.sv
 rtl/if/tqm_snap_if.sv
 rtl/if/tqm_win_if.sv
 
+// Arithmetic
+rtl/common/tqm_booth.sv
+rtl/common/tqm_csa.sv
+rtl/common/tqm_mul_cs.sv
+rtl/common/tqm_add_split.sv
+
 // Memories
 rtl/common/tqm_ram_sp.sv
 rtl/common/tqm_ram_1r1w.sv

@@ -56,19 +56,11 @@ module tqm_agc
   // ---------------------------------------------------------------------------
   localparam int unsigned MulW = GainW + 1;  // signed operand of a product
   localparam int unsigned WordW = 2 * MulW;
-  localparam int unsigned LowW = WordW / 2;
   localparam int unsigned Digits = MulW / 2 + 1;
 
   typedef logic [WordW-1:0] word_t;
 
-  // Radix-4 digit of a multiplier
-  typedef struct packed {
-    logic neg;
-    logic one;
-    logic two;
-  } digit_t;
-
-  typedef digit_t [Digits-1:0] digits_t;
+  typedef logic [Digits-1:0][2:0] digits_t;
 
   // A sum in carry-save form
   typedef struct packed {
@@ -76,63 +68,6 @@ module tqm_agc
     word_t carry;
   } csa_t;
 
-  function automatic digits_t recode(input logic [MulW-1:0] value);
-    logic [2*Digits:0] bits;
-    logic [       2:0] window;
-    recode = '0;
-    bits   = {value[MulW-1], value, 1'b0};
-    for (int d = 0; d < Digits; d++) begin
-      window        = bits[2*d+:3];
-      recode[d].neg = window[2];
-      recode[d].one = window[1] ^ window[0];
-      recode[d].two = (window == 3'b100) || (window == 3'b011);
-    end
-  endfunction
-
-  function automatic csa_t compress(input csa_t in, input word_t term);
-    compress.sum   = in.sum ^ in.carry ^ term;
-    compress.carry = ((in.sum & in.carry) | (in.sum & term) | (in.carry & term)) << 1;
-  endfunction
-
-  // Rows of x times the multiplier, reduced to a carry-save pair
-  function automatic csa_t product(input logic signed [MulW-1:0] x, input digits_t multiplier);
-    word_t row;
-    word_t negs;
-    csa_t  pair;
-    negs = '0;
-    pair = '0;
-    for (int d = 0; d < Digits; d++) begin
-      if (multiplier[d].one) row = WordW'(x);
-      else if (multiplier[d].two) row = WordW'(x) << 1;
-      else row = '0;
-      if (multiplier[d].neg) row = ~row;
-      negs[2*d] = multiplier[d].neg;
-      pair = compress(pair, row << (2 * d));
-    end
-    return compress(pair, negs);
-  endfunction
-
-  // Ripple carries of the synthesized adders are too slow over the full
-  // width, so the upper half is added for both carries and then selected.
-  // The forced carry enters through an extra low bit, because synthesis would
-  // otherwise share the two upper adders and ripple through an incrementer.
-  function automatic word_t add_split(input word_t a, input word_t b, input logic carry_in);
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [      LowW+1:0] low;
-    logic [WordW-LowW-1:0] high;
-    logic [  WordW-LowW:0] high_carry;
-    /* verilator lint_on UNUSEDSIGNAL */
-    low        = {1'b0, a[LowW-1:0], carry_in} + {1'b0, b[LowW-1:0], carry_in};
-    high       = a[WordW-1:LowW] + b[WordW-1:LowW];
-    high_carry = {a[WordW-1:LowW], 1'b1} + {b[WordW-1:LowW], 1'b1};
-    return {low[LowW+1] ? high_carry[WordW-LowW:1] : high, low[LowW:1]};
-  endfunction
-
-  function automatic word_t resolve(input csa_t pair, input word_t bias);
-    csa_t biased;
-    biased = compress(pair, bias);
-    return add_split(biased.sum, biased.carry, 1'b0);
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Slot strobes
@@ -250,11 +185,50 @@ module tqm_agc
     end
   end
 
-  assign power_sum = add_split(WordW'(square_i_q), WordW'(square_q_q), 1'b0);
-  assign short_diff = add_split(WordW'(power_q), ~WordW'(pow_q[1].pshort), 1'b1);
-  assign long_diff = add_split(WordW'(power_q), ~WordW'(pow_q[1].plong), 1'b1);
-  assign short_sum = add_split(WordW'(pow_q[2].pshort), WordW'(short_diff_q >>> ShortShift), 1'b0);
-  assign long_sum = add_split(WordW'(pow_q[2].plong), WordW'(long_diff_q >>> LongShift), 1'b0);
+  tqm_add_split #(
+      .Width(WordW)
+  ) u_power_add (
+      .a       (WordW'(square_i_q)),
+      .b       (WordW'(square_q_q)),
+      .carry_in(1'b0),
+      .sum     (power_sum)
+  );
+
+  tqm_add_split #(
+      .Width(WordW)
+  ) u_short_diff_add (
+      .a       (WordW'(power_q)),
+      .b       (~WordW'(pow_q[1].pshort)),
+      .carry_in(1'b1),
+      .sum     (short_diff)
+  );
+
+  tqm_add_split #(
+      .Width(WordW)
+  ) u_long_diff_add (
+      .a       (WordW'(power_q)),
+      .b       (~WordW'(pow_q[1].plong)),
+      .carry_in(1'b1),
+      .sum     (long_diff)
+  );
+
+  tqm_add_split #(
+      .Width(WordW)
+  ) u_short_sum_add (
+      .a       (WordW'(pow_q[2].pshort)),
+      .b       (WordW'(short_diff_q >>> ShortShift)),
+      .carry_in(1'b0),
+      .sum     (short_sum)
+  );
+
+  tqm_add_split #(
+      .Width(WordW)
+  ) u_long_sum_add (
+      .a       (WordW'(pow_q[2].plong)),
+      .b       (WordW'(long_diff_q >>> LongShift)),
+      .carry_in(1'b0),
+      .sum     (long_sum)
+  );
 
   assign armed_full = (pow_q[2].armed == ArmCount);
   assign impulse = armed_full && (short_new_q > thresh_q[2]);
@@ -337,31 +311,79 @@ module tqm_agc
   cplx_t   y_on_q;
   pair_t   scaled_q;
 
-  function automatic logic signed [DataW-1:0] scale_round(input csa_t x);
+  digits_t gain_digits;
+  csa_t    prod          [4];
+  word_t   prod_sum      [4];
+
+  function automatic logic signed [DataW-1:0] scale_round(input word_t x);
     logic signed [ProdW-1:0] r;
-    r = ProdW'($signed(resolve(x, WordW'(ScaleHalf))) >>> GainFrac);
+    r = ProdW'($signed(x) >>> GainFrac);
     if (r > ScaleMax) return 16'sh7FFF;
     if (r < ScaleMin) return 16'sh8000;
     return signed'(r[DataW-1:0]);
   endfunction
 
   // Digits of gain_q[3], loaded on its strobe
+  tqm_booth #(
+      .Width(MulW)
+  ) u_gain_digits (
+      .value ({1'b0, gain_q[2][GainAccW-1-:GainW]}),
+      .negate(1'b0),
+      .digits(gain_digits)
+  );
+
   always_ff @(posedge clk) begin
     if (live_q[TCtx+4*3]) begin
-      gain_digits_q <= recode({1'b0, gain_q[2][GainAccW-1-:GainW]});
+      gain_digits_q <= gain_digits;
     end
+  end
+
+  // Products of the filter outputs and their rounded sums
+  for (genvar k = 0; k < 4; k++) begin : g_scale
+    logic signed [MulW-1:0] x;
+    csa_t                   round_pair;
+
+    assign x = MulW'((k == 0) ? mf.pair.mid.i :
+                     (k == 1) ? mf.pair.mid.q :
+                     (k == 2) ? mf.pair.on.i : mf.pair.on.q);
+
+    tqm_mul_cs #(
+        .XW    (MulW),
+        .Digits(Digits),
+        .Width (WordW)
+    ) u_mul (
+        .x     (x),
+        .digits(gain_digits_q),
+        .sum   (prod[k].sum),
+        .carry (prod[k].carry)
+    );
+
+    tqm_csa #(
+        .Width(WordW),
+        .Terms(3)
+    ) u_round_csa (
+        .terms({prod_q[k], WordW'(ScaleHalf)}),
+        .sum  (round_pair.sum),
+        .carry(round_pair.carry)
+    );
+
+    tqm_add_split #(
+        .Width(WordW)
+    ) u_round_add (
+        .a       (round_pair.sum),
+        .b       (round_pair.carry),
+        .carry_in(1'b0),
+        .sum     (prod_sum[k])
+    );
   end
 
   always_ff @(posedge clk) begin
     if (mf.valid) begin
-      prod_q[0] <= product(MulW'(mf.pair.mid.i), gain_digits_q);
-      prod_q[1] <= product(MulW'(mf.pair.mid.q), gain_digits_q);
-      prod_q[2] <= product(MulW'(mf.pair.on.i), gain_digits_q);
-      prod_q[3] <= product(MulW'(mf.pair.on.q), gain_digits_q);
+      prod_q <= prod;
     end
     if (live_q[TMf+1]) begin
-      y_mid_q <= '{q: scale_round(prod_q[1]), i: scale_round(prod_q[0])};
-      y_on_q  <= '{q: scale_round(prod_q[3]), i: scale_round(prod_q[2])};
+      y_mid_q <= '{q: scale_round(prod_sum[1]), i: scale_round(prod_sum[0])};
+      y_on_q  <= '{q: scale_round(prod_sum[3]), i: scale_round(prod_sum[2])};
     end
     if (live_q[TAgcOut-1]) begin
       scaled_q <= '{on: y_on_q, mid: y_mid_q};
@@ -394,14 +416,88 @@ module tqm_agc
   logic signed [     StepW:0] gain_sum;
   logic        [GainAccW-1:0] gain_new;
 
+  digits_t                    recip_digits;
+  csa_t                       ratio;
+  csa_t                       ratio_pair;
+  word_t                      ratio_sum;
+  csa_t                       step;
+  csa_t                       step_pair;
+  word_t                      step_sum;
+
   assign out_round = 20'((out_sq_i_q + out_sq_q_q + 32'd2048) >> 12);
-  assign err_wide  = 20'($signed(resolve(ratio_q, ErrBias)) >>> 14);
+  assign err_wide  = 20'($signed(ratio_sum) >>> 14);
+
+  tqm_booth #(
+      .Width(MulW)
+  ) u_recip_digits (
+      .value ({1'b0, recip(desc_q[6].qam)}),
+      .negate(1'b0),
+      .digits(recip_digits)
+  );
+
+  tqm_mul_cs #(
+      .XW    (MulW),
+      .Digits(Digits),
+      .Width (WordW)
+  ) u_ratio (
+      .x     ({1'b0, pn_q}),
+      .digits(recip_digits_q),
+      .sum   (ratio.sum),
+      .carry (ratio.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (MulW),
+      .Digits(Digits),
+      .Width (WordW)
+  ) u_step (
+      .x     (MulW'(err_q)),
+      .digits(step_digits_q),
+      .sum   (step.sum),
+      .carry (step.carry)
+  );
+
+  tqm_csa #(
+      .Width(WordW),
+      .Terms(3)
+  ) u_ratio_csa (
+      .terms({ratio_q, ErrBias}),
+      .sum  (ratio_pair.sum),
+      .carry(ratio_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(WordW)
+  ) u_ratio_add (
+      .a       (ratio_pair.sum),
+      .b       (ratio_pair.carry),
+      .carry_in(1'b0),
+      .sum     (ratio_sum)
+  );
+
+  tqm_csa #(
+      .Width(WordW),
+      .Terms(3)
+  ) u_step_csa (
+      .terms({step_q, step_round_q}),
+      .sum  (step_pair.sum),
+      .carry(step_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(WordW)
+  ) u_step_add (
+      .a       (step_pair.sum),
+      .b       (step_pair.carry),
+      .carry_in(1'b0),
+      .sum     (step_sum)
+  );
 
   // Copies of desc_q[7], gain_q[4] and desc_q[8] fields, loaded on their
   // strobes so that the products start from recoded digits
   always_ff @(posedge clk) begin
     if (live_q[4*7]) begin
-      recip_digits_q <= recode({1'b0, recip(desc_q[6].qam)});
+      recip_digits_q <= recip_digits;
     end
     if (live_q[TCtx+4*4]) begin
       step_digits_q <= gain_digits_q;
@@ -421,16 +517,16 @@ module tqm_agc
       pn_q <= (|out_round[19:PnW]) ? '1 : out_round[PnW-1:0];
     end
     if (live_q[TAgcOut+1]) begin
-      ratio_q <= product({1'b0, pn_q}, recip_digits_q);
+      ratio_q <= ratio;
     end
     if (live_q[TAgcOut+2]) begin
       err_q <= (err_wide > 20'sd32767) ? 16'sh7FFF : signed'(err_wide[ErrW-1:0]);
     end
     if (live_q[TAgcOut+3]) begin
-      step_q <= product(MulW'(err_q), step_digits_q);
+      step_q <= step;
     end
     if (live_q[TAgcOut+4]) begin
-      step_shift_q <= StepW'($signed(resolve(step_q, step_round_q)) >>> step_sh_q);
+      step_shift_q <= StepW'($signed(step_sum) >>> step_sh_q);
     end
   end
 

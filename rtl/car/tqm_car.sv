@@ -100,78 +100,14 @@ module tqm_car
   // Offload arithmetic
   // ---------------------------------------------------------------------------
   localparam int unsigned Digits = RateW / 2 + 1;
-  localparam int unsigned LowW = OffProdW / 2;
 
   typedef logic [OffProdW-1:0] word_t;
-
-  typedef struct packed {
-    logic neg;
-    logic one;
-    logic two;
-  } digit_t;
-
-  typedef digit_t [Digits-1:0] digits_t;
+  typedef logic [Digits-1:0][2:0] digits_t;
 
   typedef struct packed {
     word_t sum;
     word_t carry;
   } pair_t;
-
-  // Radix-4 digits of the unsigned rate ratio, one digit above its top bit
-  function automatic digits_t recode(input logic [RateW-1:0] value);
-    logic [2*Digits:0] bits;
-    logic [       2:0] window;
-    recode = '0;
-    bits   = {{(2 * Digits - RateW) {1'b0}}, value, 1'b0};
-    for (int d = 0; d < Digits; d++) begin
-      window        = bits[2*d+:3];
-      recode[d].neg = window[2];
-      recode[d].one = window[1] ^ window[0];
-      recode[d].two = (window == 3'b100) || (window == 3'b011);
-    end
-  endfunction
-
-  function automatic pair_t compress(input pair_t in, input word_t term);
-    compress.sum   = in.sum ^ in.carry ^ term;
-    compress.carry = ((in.sum & in.carry) | (in.sum & term) | (in.carry & term)) << 1;
-  endfunction
-
-  // Rows of x times the ratio modulo 2^32, reduced to a carry-save pair
-  function automatic pair_t product(input logic signed [MulW:0] x, input digits_t multiplier);
-    word_t row;
-    word_t negs;
-    pair_t pair;
-    negs = '0;
-    pair = '0;
-    for (int d = 0; d < Digits; d++) begin
-      if (multiplier[d].one) row = OffProdW'(x);
-      else if (multiplier[d].two) row = OffProdW'(x) << 1;
-      else row = '0;
-      if (multiplier[d].neg) row = ~row;
-      negs[2*d] = multiplier[d].neg;
-      pair = compress(pair, row << (2 * d));
-    end
-    return compress(pair, negs);
-  endfunction
-
-  // Ripple carries of the synthesized adders are too slow over the full
-  // width, so the upper half is added for both carries and then selected.
-  // The forced carry enters through an extra low bit, and the halves are
-  // picked by gates, because synthesis would otherwise merge the two upper
-  // adders back into one ripple.
-  function automatic word_t add_split(input word_t a, input word_t b, input logic carry_in);
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [         LowW+1:0] low;
-    logic [OffProdW-LowW-1:0] high;
-    logic [OffProdW-LowW-1:0] select;
-    logic [  OffProdW-LowW:0] high_carry;
-    /* verilator lint_on UNUSEDSIGNAL */
-    low        = {1'b0, a[LowW-1:0], carry_in} + {1'b0, b[LowW-1:0], carry_in};
-    high       = a[OffProdW-1:LowW] + b[OffProdW-1:LowW];
-    high_carry = {a[OffProdW-1:LowW], 1'b1} + {b[OffProdW-1:LowW], 1'b1};
-    select     = {(OffProdW - LowW) {low[LowW+1]}};
-    return {(select & high_carry[OffProdW-LowW:1]) | (~select & high), low[LowW:1]};
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Frequency offload
@@ -186,18 +122,96 @@ module tqm_car
   logic signed [   OffProdW-1:0] mul_hi2_q;
   logic        [OffProdW-MulW:0] lo_rnd_q;
   logic signed [    CoarseW-1:0] conv_q;
+  pair_t                         mul_hi;
+  pair_t                         mul_lo;
   pair_t                         lo_pair;
   /* verilator lint_off UNUSEDSIGNAL */
   word_t                         lo_sum;
   /* verilator lint_on UNUSEDSIGNAL */
+  word_t                         integ1;
+  word_t                         mul_hi2;
+  word_t                         conv;
 
   assign hold = freeze_q || !(stage_q[SHold].mode inside {CAR_FD, CAR_DD});
-  assign rate_digits = recode(stage_q[SHold].rate_ratio);
+
+  // Offload products modulo 2^32, the unsigned ratio with a zero sign bit
+  tqm_booth #(
+      .Width(RateW + 1)
+  ) u_rate_digits (
+      .value ({1'b0, stage_q[SHold].rate_ratio}),
+      .negate(1'b0),
+      .digits(rate_digits)
+  );
+
+  tqm_mul_cs #(
+      .XW    (MulW + 1),
+      .Digits(Digits),
+      .Width (OffProdW)
+  ) u_mul_hi (
+      .x     ({delta_q[FreqW-1], delta_q[FreqW-1:MulW]}),
+      .digits(rate_digits),
+      .sum   (mul_hi.sum),
+      .carry (mul_hi.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (MulW + 1),
+      .Digits(Digits),
+      .Width (OffProdW)
+  ) u_mul_lo (
+      .x     ({1'b0, delta_q[MulW-1:0]}),
+      .digits(rate_digits),
+      .sum   (mul_lo.sum),
+      .carry (mul_lo.carry)
+  );
 
   // The low product stays below 2^32 - 2^17, so adding the rounding constant
   // modulo 2^32 never loses the carry out of bit 31.
-  assign lo_pair = compress(mul_lo_q, word_t'(OffRound));
-  assign lo_sum = add_split(lo_pair.sum, lo_pair.carry, 1'b0);
+  tqm_csa #(
+      .Width(OffProdW),
+      .Terms(3)
+  ) u_lo_csa (
+      .terms({mul_lo_q, word_t'(OffRound)}),
+      .sum  (lo_pair.sum),
+      .carry(lo_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(OffProdW)
+  ) u_lo_add (
+      .a       (lo_pair.sum),
+      .b       (lo_pair.carry),
+      .carry_in(1'b0),
+      .sum     (lo_sum)
+  );
+
+  // Integrator less the offloaded part, and the two halves of the product
+  tqm_add_split #(
+      .Width(OffProdW)
+  ) u_integ1_add (
+      .a       (word_t'(stage_q[SHold].ctx.integ)),
+      .b       (word_t'(~delta_q)),
+      .carry_in(1'b1),
+      .sum     (integ1)
+  );
+
+  tqm_add_split #(
+      .Width(OffProdW)
+  ) u_mul_hi_add (
+      .a       (mul_hi_q.sum),
+      .b       (mul_hi_q.carry),
+      .carry_in(1'b0),
+      .sum     (mul_hi2)
+  );
+
+  tqm_add_split #(
+      .Width(OffProdW)
+  ) u_conv_add (
+      .a       (mul_hi2_q),
+      .b       (word_t'($signed({1'b0, lo_rnd_q}))),
+      .carry_in(1'b0),
+      .sum     (conv)
+  );
 
   always_ff @(posedge clk) begin
     if (at_cycle(TGate, phase_q)) freeze_q <= gate.valid && gate.gate.freeze;
@@ -207,14 +221,14 @@ module tqm_car
       else delta_q <= stage_q[SHold].ctx.integ >>> stage_q[SHold].offload_shift;
     end
 
-    integ1_q <= add_split(stage_q[SHold].ctx.integ, ~delta_q, 1'b1);
-    mul_hi_q <= product({delta_q[FreqW-1], delta_q[FreqW-1:MulW]}, rate_digits);
-    mul_lo_q <= product({1'b0, delta_q[MulW-1:0]}, rate_digits);
+    integ1_q <= integ1;
+    mul_hi_q <= mul_hi;
+    mul_lo_q <= mul_lo;
 
     lo_rnd_q <= {1'b0, lo_sum[OffProdW-1:MulW]};
-    mul_hi2_q <= add_split(mul_hi_q.sum, mul_hi_q.carry, 1'b0);
+    mul_hi2_q <= mul_hi2;
 
-    conv_q <= add_split(mul_hi2_q, CoarseW'($signed({1'b0, lo_rnd_q})), 1'b0);
+    conv_q <= conv;
   end
 
   // ---------------------------------------------------------------------------

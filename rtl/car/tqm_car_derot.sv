@@ -39,103 +39,16 @@ module tqm_car_derot
     return DataW'(value);
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // Arithmetic helpers
-  // ---------------------------------------------------------------------------
-  localparam int unsigned Digits = TrigW / 2;
-  localparam int unsigned LowW = SumW / 2;
+  localparam int unsigned Digits = (TrigW + 1) / 2;
 
   typedef logic [SumW-1:0] word_t;
-
-  // Radix-4 digit of a table value
-  typedef struct packed {
-    logic neg;
-    logic one;
-    logic two;
-  } digit_t;
-
-  typedef digit_t [Digits-1:0] digits_t;
+  typedef logic [Digits-1:0][2:0] digits_t;
 
   // A sum in carry-save form
   typedef struct packed {
     word_t sum;
     word_t carry;
   } pair_t;
-
-  function automatic digits_t recode(input logic [TrigW-1:0] value);
-    logic [TrigW:0] bits;
-    logic [    2:0] window;
-    recode = '0;
-    bits   = {value, 1'b0};
-    for (int d = 0; d < Digits; d++) begin
-      window        = bits[2*d+:3];
-      recode[d].neg = window[2];
-      recode[d].one = window[1] ^ window[0];
-      recode[d].two = (window == 3'b100) || (window == 3'b011);
-    end
-  endfunction
-
-  function automatic pair_t compress(input pair_t in, input word_t term);
-    compress.sum   = in.sum ^ in.carry ^ term;
-    compress.carry = ((in.sum & in.carry) | (in.sum & term) | (in.carry & term)) << 1;
-  endfunction
-
-  function automatic pair_t pair_of(input word_t first, input word_t second);
-    return '{sum: first, carry: second};
-  endfunction
-
-  // Rows of x times the table value, reduced to a carry-save pair in a tree
-  // of four levels. The first operand arrives late from the equalizer.
-  function automatic pair_t product(input logic signed [DataW-1:0] x, input digits_t multiplier);
-    word_t rows[Digits+1];
-    word_t row;
-    pair_t first;
-    pair_t second;
-    pair_t third;
-    rows[Digits] = '0;
-    for (int d = 0; d < Digits; d++) begin
-      if (multiplier[d].one) row = SumW'(x);
-      else if (multiplier[d].two) row = SumW'(x) << 1;
-      else row = '0;
-      if (multiplier[d].neg) row = ~row;
-      rows[Digits][2*d] = multiplier[d].neg;
-      rows[d] = row << (2 * d);
-    end
-    first  = compress(pair_of(rows[0], rows[1]), rows[2]);
-    second = compress(pair_of(rows[3], rows[4]), rows[5]);
-    third  = compress(pair_of(rows[6], rows[7]), rows[8]);
-    first  = compress(first, second.sum);
-    second = compress(pair_of(second.carry, third.sum), third.carry);
-    first  = compress(first, second.sum);
-    return compress(first, second.carry);
-  endfunction
-
-  // Ripple carries of the synthesized adders are too slow over the full
-  // width, so the upper half is added for both carries and then selected.
-  // The forced carry enters through an extra low bit, because synthesis would
-  // otherwise share the two upper adders and ripple through an incrementer.
-  function automatic word_t add_split(input word_t a, input word_t b);
-    logic [       LowW:0] low;
-    logic [SumW-LowW-1:0] high;
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [  SumW-LowW:0] high_carry;
-    /* verilator lint_on UNUSEDSIGNAL */
-    low        = {1'b0, a[LowW-1:0]} + {1'b0, b[LowW-1:0]};
-    high       = a[SumW-1:LowW] + b[SumW-1:LowW];
-    high_carry = {a[SumW-1:LowW], 1'b1} + {b[SumW-1:LowW], 1'b1};
-    return {low[LowW] ? high_carry[SumW-LowW:1] : high, low[LowW-1:0]};
-  endfunction
-
-  // first + second + bias, or first - second + bias
-  function automatic word_t rotate_sum(input pair_t first, input pair_t second, input logic minus);
-    pair_t pair;
-    pair_t other;
-    other = minus ? '{sum: ~second.sum, carry: ~second.carry} : second;
-    pair  = compress(first, other.sum);
-    pair  = compress(pair, other.carry);
-    pair  = compress(pair, minus ? RotRound + SumW'(2) : RotRound);
-    return add_split(pair.sum, pair.carry);
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Table lookup
@@ -185,19 +98,129 @@ module tqm_car_derot
   logic signed [  YW-1:0] ysum_q_q;
   digits_t                cos_digits;
   digits_t                sin_digits;
+  pair_t                  zic;
+  pair_t                  zqs;
+  pair_t                  zqc;
+  pair_t                  zis;
+  word_t [4:0]            zsum_i_terms;
+  word_t [4:0]            zsum_q_terms;
+  pair_t                  zsum_i_pair;
+  pair_t                  zsum_q_pair;
+  word_t                  zsum_i;
+  word_t                  zsum_q;
 
-  assign cos_digits = recode(cos_q);
-  assign sin_digits = recode(sin_q);
+  // Table digits
+  tqm_booth #(
+      .Width(TrigW)
+  ) u_cos_digits (
+      .value (cos_q),
+      .negate(1'b0),
+      .digits(cos_digits)
+  );
+
+  tqm_booth #(
+      .Width(TrigW)
+  ) u_sin_digits (
+      .value (sin_q),
+      .negate(1'b0),
+      .digits(sin_digits)
+  );
+
+  // Products in carry-save form
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (SumW)
+  ) u_zic (
+      .x     (ffe.i),
+      .digits(cos_digits),
+      .sum   (zic.sum),
+      .carry (zic.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (SumW)
+  ) u_zqs (
+      .x     (ffe.q),
+      .digits(sin_digits),
+      .sum   (zqs.sum),
+      .carry (zqs.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (SumW)
+  ) u_zqc (
+      .x     (ffe.q),
+      .digits(cos_digits),
+      .sum   (zqc.sum),
+      .carry (zqc.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (SumW)
+  ) u_zis (
+      .x     (ffe.i),
+      .digits(sin_digits),
+      .sum   (zis.sum),
+      .carry (zis.carry)
+  );
+
+  // first + second + bias, or first - second + bias
+  assign zsum_i_terms = {zic_q.sum, zic_q.carry, zqs_q.sum, zqs_q.carry, RotRound};
+
+  tqm_csa #(
+      .Width(SumW),
+      .Terms(5)
+  ) u_zsum_i_csa (
+      .terms(zsum_i_terms),
+      .sum  (zsum_i_pair.sum),
+      .carry(zsum_i_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(SumW)
+  ) u_zsum_i_add (
+      .a       (zsum_i_pair.sum),
+      .b       (zsum_i_pair.carry),
+      .carry_in(1'b0),
+      .sum     (zsum_i)
+  );
+
+  assign zsum_q_terms = {zqc_q.sum, zqc_q.carry, ~zis_q.sum, ~zis_q.carry, RotRound + SumW'(2)};
+
+  tqm_csa #(
+      .Width(SumW),
+      .Terms(5)
+  ) u_zsum_q_csa (
+      .terms(zsum_q_terms),
+      .sum  (zsum_q_pair.sum),
+      .carry(zsum_q_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(SumW)
+  ) u_zsum_q_add (
+      .a       (zsum_q_pair.sum),
+      .b       (zsum_q_pair.carry),
+      .carry_in(1'b0),
+      .sum     (zsum_q)
+  );
 
   always_ff @(posedge clk) begin
-    zic_q    <= product(ffe.i, cos_digits);
-    zqs_q    <= product(ffe.q, sin_digits);
-    zqc_q    <= product(ffe.q, cos_digits);
-    zis_q    <= product(ffe.i, sin_digits);
+    zic_q    <= zic;
+    zqs_q    <= zqs;
+    zqc_q    <= zqc;
+    zis_q    <= zis;
     dfe1_q   <= dfe;
 
-    zsum_i_q <= rotate_sum(zic_q, zqs_q, 1'b0);
-    zsum_q_q <= rotate_sum(zqc_q, zis_q, 1'b1);
+    zsum_i_q <= zsum_i;
+    zsum_q_q <= zsum_q;
     dfe2_q   <= dfe1_q;
 
     ysum_i_q <= YW'(zsum_i_q >>> TrigShift) + YW'(dfe2_q.i);
@@ -222,21 +245,131 @@ module tqm_car_derot
   cplx_t                  err3_q;
   digits_t                err_cos_digits;
   digits_t                err_sin_digits;
+  pair_t                  eic;
+  pair_t                  eqs;
+  pair_t                  eis;
+  pair_t                  eqc;
+  word_t [4:0]            esum_i_terms;
+  word_t [4:0]            esum_q_terms;
+  pair_t                  esum_i_pair;
+  pair_t                  esum_q_pair;
+  word_t                  esum_i;
+  word_t                  esum_q;
 
-  assign err_cos_digits = recode(err_cos_q);
-  assign err_sin_digits = recode(err_sin_q);
+  // Table digits
+  tqm_booth #(
+      .Width(TrigW)
+  ) u_err_cos_digits (
+      .value (err_cos_q),
+      .negate(1'b0),
+      .digits(err_cos_digits)
+  );
+
+  tqm_booth #(
+      .Width(TrigW)
+  ) u_err_sin_digits (
+      .value (err_sin_q),
+      .negate(1'b0),
+      .digits(err_sin_digits)
+  );
+
+  // Products in carry-save form
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (SumW)
+  ) u_eic (
+      .x     (err.i),
+      .digits(err_cos_digits),
+      .sum   (eic.sum),
+      .carry (eic.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (SumW)
+  ) u_eqs (
+      .x     (err.q),
+      .digits(err_sin_digits),
+      .sum   (eqs.sum),
+      .carry (eqs.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (SumW)
+  ) u_eis (
+      .x     (err.i),
+      .digits(err_sin_digits),
+      .sum   (eis.sum),
+      .carry (eis.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (SumW)
+  ) u_eqc (
+      .x     (err.q),
+      .digits(err_cos_digits),
+      .sum   (eqc.sum),
+      .carry (eqc.carry)
+  );
+
+  // first + second + bias, or first - second + bias
+  assign esum_i_terms = {eic_q.sum, eic_q.carry, ~eqs_q.sum, ~eqs_q.carry, RotRound + SumW'(2)};
+
+  tqm_csa #(
+      .Width(SumW),
+      .Terms(5)
+  ) u_esum_i_csa (
+      .terms(esum_i_terms),
+      .sum  (esum_i_pair.sum),
+      .carry(esum_i_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(SumW)
+  ) u_esum_i_add (
+      .a       (esum_i_pair.sum),
+      .b       (esum_i_pair.carry),
+      .carry_in(1'b0),
+      .sum     (esum_i)
+  );
+
+  assign esum_q_terms = {eis_q.sum, eis_q.carry, eqc_q.sum, eqc_q.carry, RotRound};
+
+  tqm_csa #(
+      .Width(SumW),
+      .Terms(5)
+  ) u_esum_q_csa (
+      .terms(esum_q_terms),
+      .sum  (esum_q_pair.sum),
+      .carry(esum_q_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(SumW)
+  ) u_esum_q_add (
+      .a       (esum_q_pair.sum),
+      .b       (esum_q_pair.carry),
+      .carry_in(1'b0),
+      .sum     (esum_q)
+  );
 
   always_ff @(posedge clk) begin
     if (err_valid) begin
-      eic_q <= product(err.i, err_cos_digits);
-      eqs_q <= product(err.q, err_sin_digits);
-      eis_q <= product(err.i, err_sin_digits);
-      eqc_q <= product(err.q, err_cos_digits);
+      eic_q <= eic;
+      eqs_q <= eqs;
+      eis_q <= eis;
+      eqc_q <= eqc;
     end
     err1_q       <= err;
 
-    esum_i_q     <= rotate_sum(eic_q, eqs_q, 1'b1);
-    esum_q_q     <= rotate_sum(eis_q, eqc_q, 1'b0);
+    esum_i_q     <= esum_i;
+    esum_q_q     <= esum_q;
     err2_q       <= err1_q;
 
     err_ffe1_q.i <= sat_data(YW'(esum_i_q >>> TrigShift));

@@ -21,17 +21,9 @@ module tqm_car_loop
   localparam int unsigned ScaledW = ProdW + GainBase + 1;
 
   localparam int unsigned Digits = MantW / 2 + 1;
-  localparam int unsigned LowW = ScaledW / 2;
 
   typedef logic [ScaledW-1:0] word_t;
-
-  typedef struct packed {
-    logic neg;
-    logic one;
-    logic two;
-  } digit_t;
-
-  typedef digit_t [Digits-1:0] digits_t;
+  typedef logic [Digits-1:0][2:0] digits_t;
 
   typedef struct packed {
     word_t sum;
@@ -43,71 +35,60 @@ module tqm_car_loop
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Arithmetic helpers
-  // ---------------------------------------------------------------------------
-  // Radix-4 digits of an unsigned mantissa, one digit above its top bit
-  function automatic digits_t recode(input logic [MantW-1:0] value);
-    logic [2*Digits:0] bits;
-    logic [       2:0] window;
-    recode = '0;
-    bits   = {{(2 * Digits - MantW) {1'b0}}, value, 1'b0};
-    for (int d = 0; d < Digits; d++) begin
-      window        = bits[2*d+:3];
-      recode[d].neg = window[2];
-      recode[d].one = window[1] ^ window[0];
-      recode[d].two = (window == 3'b100) || (window == 3'b011);
-    end
-  endfunction
-
-  function automatic pair_t compress(input pair_t in, input word_t term);
-    compress.sum   = in.sum ^ in.carry ^ term;
-    compress.carry = ((in.sum & in.carry) | (in.sum & term) | (in.carry & term)) << 1;
-  endfunction
-
-  // Rows of pd times the mantissa, already scaled by 2^8, as a carry-save pair
-  function automatic pair_t product(input logic signed [PdW-1:0] x, input digits_t multiplier);
-    word_t row;
-    word_t negs;
-    pair_t pair;
-    negs = '0;
-    pair = '0;
-    for (int d = 0; d < Digits; d++) begin
-      if (multiplier[d].one) row = ScaledW'(x);
-      else if (multiplier[d].two) row = ScaledW'(x) << 1;
-      else row = '0;
-      if (multiplier[d].neg) row = ~row;
-      negs[2*d] = multiplier[d].neg;
-      pair = compress(pair, row << (2 * d + GainBase));
-    end
-    return compress(pair, negs << GainBase);
-  endfunction
-
-  // Ripple carries of the synthesized adders are too slow over the full
-  // width, so the upper half is added for both carries and then selected by
-  // gates, because synthesis would otherwise merge the two upper adders.
-  function automatic word_t add_split(input word_t a, input word_t b);
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [          LowW:0] low;
-    logic [ScaledW-LowW-1:0] high;
-    logic [ScaledW-LowW-1:0] select;
-    logic [ScaledW-LowW-1:0] high_carry;
-    /* verilator lint_on UNUSEDSIGNAL */
-    low        = {1'b0, a[LowW-1:0]} + {1'b0, b[LowW-1:0]};
-    high       = a[ScaledW-1:LowW] + b[ScaledW-1:LowW];
-    high_carry = a[ScaledW-1:LowW] + b[ScaledW-1:LowW] + 1'b1;
-    select     = {(ScaledW - LowW) {low[LowW]}};
-    return {(select & high_carry) | (~select & high), low[LowW-1:0]};
-  endfunction
-
-  // ---------------------------------------------------------------------------
   // Gain products, 2^8 mant pd
   // ---------------------------------------------------------------------------
+  logic signed [PdW+GainBase-1:0] pd_scaled;
+  digits_t kp_digits;
+  digits_t ki_digits;
+  pair_t kp_prod;
+  pair_t ki_prod;
   pair_t kp_prod_q;
   pair_t ki_prod_q;
 
+  assign pd_scaled = {pd, GainBase'(0)};
+
+  // Mantissas are unsigned, so each gets a zero sign bit
+  tqm_booth #(
+      .Width(MantW + 1)
+  ) u_kp_digits (
+      .value ({1'b0, gain.kp_mant}),
+      .negate(1'b0),
+      .digits(kp_digits)
+  );
+
+  tqm_booth #(
+      .Width(MantW + 1)
+  ) u_ki_digits (
+      .value ({1'b0, gain.ki_mant}),
+      .negate(1'b0),
+      .digits(ki_digits)
+  );
+
+  tqm_mul_cs #(
+      .XW    (PdW + GainBase),
+      .Digits(Digits),
+      .Width (ScaledW)
+  ) u_kp_prod (
+      .x     (pd_scaled),
+      .digits(kp_digits),
+      .sum   (kp_prod.sum),
+      .carry (kp_prod.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (PdW + GainBase),
+      .Digits(Digits),
+      .Width (ScaledW)
+  ) u_ki_prod (
+      .x     (pd_scaled),
+      .digits(ki_digits),
+      .sum   (ki_prod.sum),
+      .carry (ki_prod.carry)
+  );
+
   always_ff @(posedge clk) begin
-    kp_prod_q <= product(pd, recode(gain.kp_mant));
-    ki_prod_q <= product(pd, recode(gain.ki_mant));
+    kp_prod_q <= kp_prod;
+    ki_prod_q <= ki_prod;
   end
 
   // ---------------------------------------------------------------------------
@@ -121,13 +102,48 @@ module tqm_car_loop
   logic        [   ShiftW-1:0] ki_shift_q;
   pair_t                       kp_pair;
   pair_t                       ki_pair;
+  word_t                       kp_sum;
+  word_t                       ki_sum;
 
-  assign kp_pair = compress(kp_prod_q, round_const(gain.kp_shift));
-  assign ki_pair = compress(ki_prod_q, round_const(gain.ki_shift));
+  tqm_csa #(
+      .Width(ScaledW),
+      .Terms(3)
+  ) u_kp_csa (
+      .terms({kp_prod_q, round_const(gain.kp_shift)}),
+      .sum  (kp_pair.sum),
+      .carry(kp_pair.carry)
+  );
+
+  tqm_csa #(
+      .Width(ScaledW),
+      .Terms(3)
+  ) u_ki_csa (
+      .terms({ki_prod_q, round_const(gain.ki_shift)}),
+      .sum  (ki_pair.sum),
+      .carry(ki_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(ScaledW)
+  ) u_kp_add (
+      .a       (kp_pair.sum),
+      .b       (kp_pair.carry),
+      .carry_in(1'b0),
+      .sum     (kp_sum)
+  );
+
+  tqm_add_split #(
+      .Width(ScaledW)
+  ) u_ki_add (
+      .a       (ki_pair.sum),
+      .b       (ki_pair.carry),
+      .carry_in(1'b0),
+      .sum     (ki_sum)
+  );
 
   always_ff @(posedge clk) begin
-    kp_sum_q   <= add_split(kp_pair.sum, kp_pair.carry);
-    ki_sum_q   <= add_split(ki_pair.sum, ki_pair.carry);
+    kp_sum_q   <= kp_sum;
+    ki_sum_q   <= ki_sum;
     kp_shift_q <= gain.kp_shift;
     ki_shift_q <= gain.ki_shift;
 

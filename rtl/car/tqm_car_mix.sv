@@ -18,7 +18,6 @@ module tqm_car_mix
   localparam int unsigned WinSmp = 4;
   localparam int unsigned ProdW = InW + TrigW;
   localparam int unsigned SumW = ProdW + 1;
-  localparam int unsigned LowW = SumW / 2;
   localparam int unsigned Digits = InW / 2;
 
   localparam logic [PhaseAccW-1:0] IdxRound = PhaseAccW'(1 << (PhaseAccW - PhaseIdxW - 1));
@@ -32,15 +31,7 @@ module tqm_car_mix
   localparam int unsigned MixStages = SCoarse + 1;
 
   typedef logic [SumW-1:0] sum_t;
-
-  // Radix-4 digit of a multiplier
-  typedef struct packed {
-    logic neg;
-    logic one;
-    logic two;
-  } digit_t;
-
-  typedef digit_t [Digits-1:0] digits_t;
+  typedef logic [Digits-1:0][2:0] digits_t;
 
   // A sum in carry-save form
   typedef struct packed {
@@ -53,100 +44,6 @@ module tqm_car_mix
     logic [ChW-1:0] ch;
     logic           init;
   } mix_slot_t;
-
-  // ---------------------------------------------------------------------------
-  // Arithmetic helpers
-  // ---------------------------------------------------------------------------
-  function automatic digits_t recode(input logic [InW-1:0] value);
-    logic [InW:0] bits;
-    logic [  2:0] window;
-    recode = '0;
-    bits   = {value, 1'b0};
-    for (int d = 0; d < Digits; d++) begin
-      window        = bits[2*d+:3];
-      recode[d].neg = window[2];
-      recode[d].one = window[1] ^ window[0];
-      recode[d].two = (window == 3'b100) || (window == 3'b011);
-    end
-  endfunction
-
-  function automatic digits_t negate(input digits_t value, input logic flip);
-    negate = value;
-    for (int d = 0; d < Digits; d++) begin
-      negate[d].neg = value[d].neg ^ flip;
-    end
-  endfunction
-
-  function automatic pair_t compress(input pair_t in, input sum_t term);
-    compress.sum   = in.sum ^ in.carry ^ term;
-    compress.carry = ((in.sum & in.carry) | (in.sum & term) | (in.carry & term)) << 1;
-  endfunction
-
-  // Rows of x times the sample, reduced to a carry-save pair
-  function automatic pair_t product(input sum_t x, input digits_t multiplier);
-    sum_t  row;
-    sum_t  negs;
-    pair_t pair;
-    negs = '0;
-    pair = '0;
-    for (int d = 0; d < Digits; d++) begin
-      if (multiplier[d].one) row = x;
-      else if (multiplier[d].two) row = x << 1;
-      else row = '0;
-      if (multiplier[d].neg) row = ~row;
-      negs[2*d] = multiplier[d].neg;
-      pair = compress(pair, row << (2 * d));
-    end
-    return compress(pair, negs);
-  endfunction
-
-  // Ripple carries of the synthesized adders are too slow over the full
-  // width, so the upper half is added for both carries and then selected.
-  function automatic sum_t add_split(input sum_t a, input sum_t b);
-    logic [       LowW:0] low;
-    logic [SumW-LowW-1:0] high;
-    logic [SumW-LowW-1:0] high_carry;
-    low        = {1'b0, a[LowW-1:0]} + {1'b0, b[LowW-1:0]};
-    high       = a[SumW-1:LowW] + b[SumW-1:LowW];
-    high_carry = a[SumW-1:LowW] + b[SumW-1:LowW] + 1'b1;
-    return {low[LowW] ? high_carry : high, low[LowW-1:0]};
-  endfunction
-
-  // Phase step of sample k of a window, (offset + k) freq in carry-save form.
-  // The offset is recoded once for the four samples, and k adds rows of the
-  // frequency.
-  function automatic pair_t phase_step(input logic [WinOffW-1:0] offset, input logic [1:0] k,
-                                       input logic [PhaseAccW-1:0] freq_word);
-    pair_t pair;
-    pair = product(SumW'(freq_word), recode(InW'(offset)));
-    for (int b = 0; b < 2; b++) begin
-      if (k[b]) pair = compress(pair, SumW'(freq_word) << b);
-    end
-    return pair;
-  endfunction
-
-  // Phase plus a step in carry-save form
-  function automatic logic [PhaseAccW-1:0] advance(input logic [PhaseAccW-1:0] phase,
-                                                   input pair_t step);
-    pair_t pair;
-    pair = compress(step, SumW'(phase));
-    return PhaseAccW'(add_split(pair.sum, pair.carry));
-  endfunction
-
-  // Table index of a sample, the rounded base plus its phase step
-  function automatic logic [PhaseIdxW-1:0] table_index(input logic [PhaseAccW-1:0] base,
-                                                       input pair_t step);
-    return PhaseIdxW'(advance(base, step) >> (PhaseAccW - PhaseIdxW));
-  endfunction
-
-  // Two products and the rounding constant
-  function automatic sum_t sum_products(input pair_t first, input pair_t second);
-    pair_t pair;
-    pair = compress(first, second.sum);
-    pair = compress(pair, second.carry);
-    pair = compress(pair, MixRound);
-    return add_split(pair.sum, pair.carry);
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Slot phase and stages
@@ -183,6 +80,12 @@ module tqm_car_mix
   logic        [PhaseAccW-1:0] need_base_q;
   logic        [PhaseAccW-1:0] need_freq_q;
   pair_t                       need_step_q;
+  digits_t                     need_digits;
+  pair_t                       need_step;
+  pair_t                       theta_pair;
+  /* verilator lint_off UNUSEDSIGNAL */
+  sum_t                        theta_next;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Words of the slot's windows
   always_ff @(posedge clk) begin
@@ -192,21 +95,59 @@ module tqm_car_mix
     end
   end
 
-  // Phase advance by the samples consumed. The frequency is read a cycle
-  // ahead of its product, which is safe because it is written in phase 0 only.
+  // Phase advance by the samples consumed, a step in carry-save form
+  tqm_booth #(
+      .Width(InW)
+  ) u_need_digits (
+      .value (InW'(need.consumed)),
+      .negate(1'b0),
+      .digits(need_digits)
+  );
+
+  tqm_mul_cs #(
+      .XW    (PhaseAccW + 1),
+      .Digits(Digits),
+      .Width (SumW)
+  ) u_need_step (
+      .x     ({1'b0, need_freq_q}),
+      .digits(need_digits),
+      .sum   (need_step.sum),
+      .carry (need_step.carry)
+  );
+
+  tqm_csa #(
+      .Width(SumW),
+      .Terms(3)
+  ) u_theta_csa (
+      .terms({need_step_q, SumW'(need_base_q)}),
+      .sum  (theta_pair.sum),
+      .carry(theta_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(SumW)
+  ) u_theta_add (
+      .a       (theta_pair.sum),
+      .b       (theta_pair.carry),
+      .carry_in(1'b0),
+      .sum     (theta_next)
+  );
+
+  // The frequency is read a cycle ahead of its product, which is safe because
+  // it is written in phase 0 only.
   always_ff @(posedge clk) begin
     if (phase_q == slot_phase(TNeed - 1)) begin
       need_freq_q <= stage_q[SNeed].init ? '0 : freq[stage_q[SNeed].ch];
     end
     if (phase_q == slot_phase(TNeed)) begin
       need_base_q <= stage_q[SNeed].init ? '0 : theta_base[stage_q[SNeed].ch];
-      need_step_q <= product(SumW'(need_freq_q), recode(InW'(need.consumed)));
+      need_step_q <= need_step;
     end
   end
 
   always_ff @(posedge clk) begin
     if (stage_q[SNeed].valid && phase_q == slot_phase(TBaseWr)) begin
-      theta_base[stage_q[SNeed].ch] <= advance(need_base_q, need_step_q);
+      theta_base[stage_q[SNeed].ch] <= PhaseAccW'(theta_next);
     end
   end
 
@@ -243,18 +184,79 @@ module tqm_car_mix
     else valid_q <= {valid_q[LMix-2:0], win.rsp_valid};
   end
 
-  // Sample phases, steps in carry-save form
+  // Sample phases. The offset is recoded once for the four samples, and
+  // sample k adds k rows of the frequency to the step.
+  digits_t off_digits;
+  pair_t   off_step;
+  pair_t   step          [WinSmp];
+  pair_t   index_pair    [WinSmp];
+  sum_t    index_sum     [WinSmp];
+
+  tqm_booth #(
+      .Width(InW)
+  ) u_off_digits (
+      .value (InW'(win.rsp_off)),
+      .negate(1'b0),
+      .digits(off_digits)
+  );
+
+  tqm_mul_cs #(
+      .XW    (PhaseAccW + 1),
+      .Digits(Digits),
+      .Width (SumW)
+  ) u_off_step (
+      .x     ({1'b0, freq_q}),
+      .digits(off_digits),
+      .sum   (off_step.sum),
+      .carry (off_step.carry)
+  );
+
+  for (genvar k = 0; k < WinSmp; k++) begin : g_phase
+    sum_t odd_row;
+    sum_t twice_row;
+
+    assign odd_row   = (k % 2 == 1) ? SumW'(freq_q) : '0;
+    assign twice_row = (k / 2 == 1) ? SumW'(freq_q) << 1 : '0;
+
+    tqm_csa #(
+        .Width(SumW),
+        .Terms(4)
+    ) u_step_csa (
+        .terms({off_step, odd_row, twice_row}),
+        .sum  (step[k].sum),
+        .carry(step[k].carry)
+    );
+
+    tqm_csa #(
+        .Width(SumW),
+        .Terms(3)
+    ) u_index_csa (
+        .terms({step_q[k], SumW'(base_rnd_q)}),
+        .sum  (index_pair[k].sum),
+        .carry(index_pair[k].carry)
+    );
+
+    tqm_add_split #(
+        .Width(SumW)
+    ) u_index_add (
+        .a       (index_pair[k].sum),
+        .b       (index_pair[k].carry),
+        .carry_in(1'b0),
+        .sum     (index_sum[k])
+    );
+  end
+
   always_ff @(posedge clk) begin
     base_rnd_q <= base_q + IdxRound;
     for (int k = 0; k < WinSmp; k++) begin
-      step_q[k] <= phase_step(win.rsp_off, 2'(k), freq_q);
+      step_q[k] <= step[k];
       smp1_q[k] <= win.rsp_smp[k];
     end
   end
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < WinSmp; k++) begin
-      index_q[k] <= table_index(base_rnd_q, step_q[k]);
+      index_q[k] <= PhaseIdxW'(PhaseAccW'(index_sum[k]) >> (PhaseAccW - PhaseIdxW));
       smp2_q[k]  <= smp1_q[k];
     end
   end
@@ -274,35 +276,166 @@ module tqm_car_mix
   // The tables give magnitudes, and the quadrant signs go into the sample
   // digits, which are recoded while the tables are read. The digits of the
   // sine product of I carry its subtraction as well.
+  digits_t ic_digits     [WinSmp];
+  digits_t qs_digits     [WinSmp];
+  digits_t qc_digits     [WinSmp];
+  digits_t is_digits     [WinSmp];
+  pair_t   ic            [WinSmp];
+  pair_t   qs            [WinSmp];
+  pair_t   qc            [WinSmp];
+  pair_t   is_neg        [WinSmp];
+  pair_t   out_i_pair    [WinSmp];
+  pair_t   out_q_pair    [WinSmp];
+  sum_t    out_i_sum     [WinSmp];
+  sum_t    out_q_sum     [WinSmp];
+
+  for (genvar k = 0; k < WinSmp; k++) begin : g_rotate
+    logic [1:0] quadrant;
+    logic       cos_neg;
+    logic       sin_neg;
+
+    assign quadrant = index_q[k][PhaseIdxW-1-:2];
+    assign cos_neg  = quadrant[1] ^ quadrant[0];
+    assign sin_neg  = quadrant[1];
+
+    // Sample digits
+    tqm_booth #(
+        .Width(InW)
+    ) u_ic_digits (
+        .value (smp2_q[k].i),
+        .negate(cos_neg),
+        .digits(ic_digits[k])
+    );
+
+    tqm_booth #(
+        .Width(InW)
+    ) u_qs_digits (
+        .value (smp2_q[k].q),
+        .negate(sin_neg),
+        .digits(qs_digits[k])
+    );
+
+    tqm_booth #(
+        .Width(InW)
+    ) u_qc_digits (
+        .value (smp2_q[k].q),
+        .negate(cos_neg),
+        .digits(qc_digits[k])
+    );
+
+    tqm_booth #(
+        .Width(InW)
+    ) u_is_digits (
+        .value (smp2_q[k].i),
+        .negate(!sin_neg),
+        .digits(is_digits[k])
+    );
+
+    // Rotation by exp(-j 2 pi theta), products in carry-save form
+    tqm_mul_cs #(
+        .XW    (TrigW),
+        .Digits(Digits),
+        .Width (SumW)
+    ) u_ic (
+        .x     (cos_mag_q[k]),
+        .digits(ic_digits_q[k]),
+        .sum   (ic[k].sum),
+        .carry (ic[k].carry)
+    );
+
+    tqm_mul_cs #(
+        .XW    (TrigW),
+        .Digits(Digits),
+        .Width (SumW)
+    ) u_qs (
+        .x     (sin_mag_q[k]),
+        .digits(qs_digits_q[k]),
+        .sum   (qs[k].sum),
+        .carry (qs[k].carry)
+    );
+
+    tqm_mul_cs #(
+        .XW    (TrigW),
+        .Digits(Digits),
+        .Width (SumW)
+    ) u_qc (
+        .x     (cos_mag_q[k]),
+        .digits(qc_digits_q[k]),
+        .sum   (qc[k].sum),
+        .carry (qc[k].carry)
+    );
+
+    tqm_mul_cs #(
+        .XW    (TrigW),
+        .Digits(Digits),
+        .Width (SumW)
+    ) u_is_neg (
+        .x     (sin_mag_q[k]),
+        .digits(is_digits_q[k]),
+        .sum   (is_neg[k].sum),
+        .carry (is_neg[k].carry)
+    );
+
+    // Two products and the rounding constant
+    tqm_csa #(
+        .Width(SumW),
+        .Terms(5)
+    ) u_out_i_csa (
+        .terms({ic_q[k], qs_q[k], MixRound}),
+        .sum  (out_i_pair[k].sum),
+        .carry(out_i_pair[k].carry)
+    );
+
+    tqm_csa #(
+        .Width(SumW),
+        .Terms(5)
+    ) u_out_q_csa (
+        .terms({qc_q[k], is_neg_q[k], MixRound}),
+        .sum  (out_q_pair[k].sum),
+        .carry(out_q_pair[k].carry)
+    );
+
+    tqm_add_split #(
+        .Width(SumW)
+    ) u_out_i_add (
+        .a       (out_i_pair[k].sum),
+        .b       (out_i_pair[k].carry),
+        .carry_in(1'b0),
+        .sum     (out_i_sum[k])
+    );
+
+    tqm_add_split #(
+        .Width(SumW)
+    ) u_out_q_add (
+        .a       (out_q_pair[k].sum),
+        .b       (out_q_pair[k].carry),
+        .carry_in(1'b0),
+        .sum     (out_q_sum[k])
+    );
+  end
+
   always_ff @(posedge clk) begin
     for (int k = 0; k < WinSmp; k++) begin
-      logic [1:0] quadrant;
-      logic       cos_neg;
-      logic       sin_neg;
-      quadrant = index_q[k][PhaseIdxW-1-:2];
-      cos_neg  = quadrant[1] ^ quadrant[0];
-      sin_neg  = quadrant[1];
-      ic_digits_q[k] <= negate(recode(smp2_q[k].i), cos_neg);
-      qs_digits_q[k] <= negate(recode(smp2_q[k].q), sin_neg);
-      qc_digits_q[k] <= negate(recode(smp2_q[k].q), cos_neg);
-      is_digits_q[k] <= negate(recode(smp2_q[k].i), !sin_neg);
+      ic_digits_q[k] <= ic_digits[k];
+      qs_digits_q[k] <= qs_digits[k];
+      qc_digits_q[k] <= qc_digits[k];
+      is_digits_q[k] <= is_digits[k];
     end
   end
 
-  // Rotation by exp(-j 2 pi theta), products in carry-save form
   always_ff @(posedge clk) begin
     for (int k = 0; k < WinSmp; k++) begin
-      ic_q[k]     <= product(SumW'(cos_mag_q[k]), ic_digits_q[k]);
-      qs_q[k]     <= product(SumW'(sin_mag_q[k]), qs_digits_q[k]);
-      qc_q[k]     <= product(SumW'(cos_mag_q[k]), qc_digits_q[k]);
-      is_neg_q[k] <= product(SumW'(sin_mag_q[k]), is_digits_q[k]);
+      ic_q[k]     <= ic[k];
+      qs_q[k]     <= qs[k];
+      qc_q[k]     <= qc[k];
+      is_neg_q[k] <= is_neg[k];
     end
   end
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < WinSmp; k++) begin
-      out_q[k].i <= mix_sat(sum_products(ic_q[k], qs_q[k]));
-      out_q[k].q <= mix_sat(sum_products(qc_q[k], is_neg_q[k]));
+      out_q[k].i <= mix_sat(out_i_sum[k]);
+      out_q[k].q <= mix_sat(out_q_sum[k]);
     end
   end
 

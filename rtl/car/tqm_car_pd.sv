@@ -25,18 +25,11 @@ module tqm_car_pd
   localparam logic signed [DdW-1:0] DdRound = DdW'(1 << (PdDdShift - 1));
   localparam logic signed [FdProdW-1:0] FdRound = FdProdW'(1 << (PdFdShift - 1));
 
-  localparam int unsigned Digits = DataW / 2;
+  localparam int unsigned Digits = (DataW + 1) / 2;
   localparam int unsigned SquareW = Mag2W + 1;
-  localparam int unsigned LowW = SquareW / 2;
   localparam int unsigned GainDigits = FdGainW / 2 + 1;
 
   typedef logic [SquareW-1:0] word_t;
-
-  typedef struct packed {
-    logic neg;
-    logic one;
-    logic two;
-  } digit_t;
 
   typedef struct packed {
     word_t sum;
@@ -44,105 +37,88 @@ module tqm_car_pd
   } pair_t;
 
   // ---------------------------------------------------------------------------
-  // Arithmetic helpers
-  // ---------------------------------------------------------------------------
-  function automatic pair_t compress(input pair_t in, input word_t term);
-    compress.sum   = in.sum ^ in.carry ^ term;
-    compress.carry = ((in.sum & in.carry) | (in.sum & term) | (in.carry & term)) << 1;
-  endfunction
-
-  // Radix-4 rows of x squared, reduced to a carry-save pair
-  function automatic pair_t square_pair(input logic signed [DataW-1:0] x);
-    logic   [DataW:0] bits;
-    logic   [    2:0] window;
-    digit_t           digit;
-    word_t            row;
-    word_t            negs;
-    pair_t            pair;
-    bits = {x, 1'b0};
-    negs = '0;
-    pair = '0;
-    for (int d = 0; d < Digits; d++) begin
-      window    = bits[2*d+:3];
-      digit.neg = window[2];
-      digit.one = window[1] ^ window[0];
-      digit.two = (window == 3'b100) || (window == 3'b011);
-      if (digit.one) row = SquareW'(x);
-      else if (digit.two) row = SquareW'(x) << 1;
-      else row = '0;
-      if (digit.neg) row = ~row;
-      negs[2*d] = digit.neg;
-      pair = compress(pair, row << (2 * d));
-    end
-    return compress(pair, negs);
-  endfunction
-
-  // Rows of x times an unsigned gain, reduced to a carry-save pair
-  function automatic pair_t product(input logic signed [FdW-1:0] x, input logic [FdGainW-1:0] gain);
-    logic   [GainDigits*2:0] bits;
-    logic   [           2:0] window;
-    digit_t                  digit;
-    word_t                   row;
-    word_t                   negs;
-    pair_t                   pair;
-    bits = {{(2 * GainDigits - FdGainW) {1'b0}}, gain, 1'b0};
-    negs = '0;
-    pair = '0;
-    for (int d = 0; d < GainDigits; d++) begin
-      window    = bits[2*d+:3];
-      digit.neg = window[2];
-      digit.one = window[1] ^ window[0];
-      digit.two = (window == 3'b100) || (window == 3'b011);
-      if (digit.one) row = SquareW'(x);
-      else if (digit.two) row = SquareW'(x) << 1;
-      else row = '0;
-      if (digit.neg) row = ~row;
-      negs[2*d] = digit.neg;
-      pair = compress(pair, row << (2 * d));
-    end
-    return compress(pair, negs);
-  endfunction
-
-  // Ripple carries of the synthesized adders are too slow over the full
-  // width, so the upper half is added for both carries and then selected by
-  // gates, because synthesis would otherwise merge the two upper adders.
-  function automatic word_t add_split(input word_t a, input word_t b);
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [          LowW:0] low;
-    logic [SquareW-LowW-1:0] high;
-    logic [SquareW-LowW-1:0] select;
-    logic [SquareW-LowW-1:0] high_carry;
-    /* verilator lint_on UNUSEDSIGNAL */
-    low        = {1'b0, a[LowW-1:0]} + {1'b0, b[LowW-1:0]};
-    high       = a[SquareW-1:LowW] + b[SquareW-1:LowW];
-    high_carry = a[SquareW-1:LowW] + b[SquareW-1:LowW] + 1'b1;
-    select     = {(SquareW - LowW) {low[LowW]}};
-    return {(select & high_carry) | (~select & high), low[LowW-1:0]};
-  endfunction
-
-  // ---------------------------------------------------------------------------
   // Radius and sign terms, from y alone
   // ---------------------------------------------------------------------------
+  logic [Digits-1:0][2:0] yi_digits;
+  logic [Digits-1:0][2:0] yq_digits;
+  pair_t yii;
+  pair_t yqq;
   pair_t yii_q;
   pair_t yqq_q;
   pair_t mag2_pair;
+  word_t mag2;
   logic [Mag2W:0] mag2_q;
   logic signed [FdW-1:0] fd1_q;
   logic signed [FdW-1:0] fd2_q;
   cplx_t y1_q;
   cplx_t y2_q;
 
+  // Squares in carry-save form
+  tqm_booth #(
+      .Width(DataW)
+  ) u_yi_digits (
+      .value (y.i),
+      .negate(1'b0),
+      .digits(yi_digits)
+  );
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_yq_digits (
+      .value (y.q),
+      .negate(1'b0),
+      .digits(yq_digits)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (SquareW)
+  ) u_yii (
+      .x     (y.i),
+      .digits(yi_digits),
+      .sum   (yii.sum),
+      .carry (yii.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (SquareW)
+  ) u_yqq (
+      .x     (y.q),
+      .digits(yq_digits),
+      .sum   (yqq.sum),
+      .carry (yqq.carry)
+  );
+
   // Both squares are below 2^30, so the sum modulo 2^33 is exact
-  assign mag2_pair = compress(compress(yii_q, yqq_q.sum), yqq_q.carry);
+  tqm_csa #(
+      .Width(SquareW),
+      .Terms(4)
+  ) u_mag2_csa (
+      .terms({yii_q.sum, yii_q.carry, yqq_q.sum, yqq_q.carry}),
+      .sum  (mag2_pair.sum),
+      .carry(mag2_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(SquareW)
+  ) u_mag2_add (
+      .a       (mag2_pair.sum),
+      .b       (mag2_pair.carry),
+      .carry_in(1'b0),
+      .sum     (mag2)
+  );
 
   always_ff @(posedge clk) begin
     if (y_valid) begin
-      yii_q <= square_pair(y.i);
-      yqq_q <= square_pair(y.q);
+      yii_q <= yii;
+      yqq_q <= yqq;
       fd1_q <= (y.i < 0 ? -FdW'(y.q) : FdW'(y.q)) - (y.q < 0 ? -FdW'(y.i) : FdW'(y.i));
       y1_q  <= y;
     end
-    mag2_q <= add_split(mag2_pair.sum, mag2_pair.carry);
+    mag2_q <= mag2[Mag2W:0];
     fd2_q  <= fd1_q;
     y2_q   <= y1_q;
   end
@@ -152,8 +128,30 @@ module tqm_car_pd
   // ---------------------------------------------------------------------------
   logic signed [DdProdW-1:0] qa_q;
   logic signed [DdProdW-1:0] ia_q;
+  logic [GainDigits-1:0][2:0] gain_digits;
+  pair_t                     fd_prod;
   pair_t                     fd_prod_q;
   logic                      outer_q;
+
+  // Gain product in carry-save form
+  tqm_booth #(
+      .Width(FdGainW + 1)
+  ) u_gain_digits (
+      .value ({1'b0, fd_gain(qam)}),
+      .negate(1'b0),
+      .digits(gain_digits)
+  );
+
+  tqm_mul_cs #(
+      .XW    (FdW),
+      .Digits(GainDigits),
+      .Width (SquareW)
+  ) u_fd_prod (
+      .x     (fd2_q),
+      .digits(gain_digits),
+      .sum   (fd_prod.sum),
+      .carry (fd_prod.carry)
+  );
 
   // The radius test and the final add of the gain product are done at the
   // scaling stage, to keep them off the multiplier path.
@@ -161,7 +159,7 @@ module tqm_car_pd
     if (dec_valid) begin
       qa_q      <= y2_q.q * dec.i;
       ia_q      <= y2_q.i * dec.q;
-      fd_prod_q <= product(fd2_q, fd_gain(qam));
+      fd_prod_q <= fd_prod;
       outer_q   <= mag2_q > ((Mag2W + 1)'(fd_radius(qam)) << (2 * GridShift));
     end
   end
@@ -177,16 +175,33 @@ module tqm_car_pd
 
   logic signed [DdW-1:0] dd;
   logic signed [FdProdW-1:0] fd;
+  logic [2:0][SquareW-1:0] fd_terms;
   pair_t fd_pair;
   /* verilator lint_off UNUSEDSIGNAL */
   word_t fd_sum;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign dd      = DdW'(qa_q) - DdW'(ia_q) + DdRound;
-  assign fd_pair = compress(outer_q ? fd_prod_q : '0, word_t'(FdRound));
-  assign fd_sum  = add_split(fd_pair.sum, fd_pair.carry);
+  assign fd_terms = {outer_q ? fd_prod_q : '0, word_t'(FdRound)};
   assign fd      = fd_sum[FdProdW-1:0];
 
+  tqm_csa #(
+      .Width(SquareW),
+      .Terms(3)
+  ) u_fd_csa (
+      .terms(fd_terms),
+      .sum  (fd_pair.sum),
+      .carry(fd_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(SquareW)
+  ) u_fd_add (
+      .a       (fd_pair.sum),
+      .b       (fd_pair.carry),
+      .carry_in(1'b0),
+      .sum     (fd_sum)
+  );
   always_ff @(posedge clk) begin
     case (mode)
       CAR_DD:  pd_q <= sat_pd(FdProdW'(dd >>> PdDdShift));

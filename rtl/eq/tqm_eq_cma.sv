@@ -28,20 +28,12 @@ module tqm_eq_cma
   localparam int unsigned PowerW = ProdW;
   localparam int unsigned DevW = PowerW + 2;
   localparam int unsigned DiffW = MetW + 2;
-  localparam int unsigned LowW = DevW / 2;
-  localparam int unsigned Digits = DataW / 2;
+  localparam int unsigned Digits = (DataW + 1) / 2;
 
   typedef logic signed [DevW-1:0] dev_w_t;
   typedef logic [DevW-1:0] word_t;
 
-  // Radix-4 digit of the deviation
-  typedef struct packed {
-    logic neg;
-    logic one;
-    logic two;
-  } digit_t;
-
-  typedef digit_t [Digits-1:0] digits_t;
+  typedef logic [Digits-1:0][2:0] digits_t;
 
   // A sum in carry-save form
   typedef struct packed {
@@ -55,69 +47,6 @@ module tqm_eq_cma
     return DataW'(value);
   endfunction
 
-  function automatic digits_t recode(input logic [DataW-1:0] value);
-    logic [DataW:0] bits;
-    logic [    2:0] window;
-    recode = '0;
-    bits   = {value, 1'b0};
-    for (int d = 0; d < Digits; d++) begin
-      window        = bits[2*d+:3];
-      recode[d].neg = window[2];
-      recode[d].one = window[1] ^ window[0];
-      recode[d].two = (window == 3'b100) || (window == 3'b011);
-    end
-  endfunction
-
-  function automatic pair_t compress(input pair_t in, input word_t term);
-    compress.sum   = in.sum ^ in.carry ^ term;
-    compress.carry = ((in.sum & in.carry) | (in.sum & term) | (in.carry & term)) << 1;
-  endfunction
-
-  // Rows of x times the deviation, reduced to a carry-save pair
-  function automatic pair_t product(input logic signed [DataW-1:0] x, input digits_t multiplier);
-    word_t row;
-    word_t negs;
-    pair_t pair;
-    negs = '0;
-    pair = '0;
-    for (int d = 0; d < Digits; d++) begin
-      if (multiplier[d].one) row = DevW'(x);
-      else if (multiplier[d].two) row = DevW'(x) << 1;
-      else row = '0;
-      if (multiplier[d].neg) row = ~row;
-      negs[2*d] = multiplier[d].neg;
-      pair = compress(pair, row << (2 * d));
-    end
-    return compress(pair, negs);
-  endfunction
-
-  // Ripple carries of the synthesized adders are too slow over the full
-  // width, so the upper half is added for both carries and then selected.
-  function automatic word_t add_split(input word_t a, input word_t b);
-    logic [       LowW:0] low;
-    logic [DevW-LowW-1:0] high;
-    logic [DevW-LowW-1:0] high_carry;
-    low        = {1'b0, a[LowW-1:0]} + {1'b0, b[LowW-1:0]};
-    high       = a[DevW-1:LowW] + b[DevW-1:LowW];
-    high_carry = a[DevW-1:LowW] + b[DevW-1:LowW] + 1'b1;
-    return {low[LowW] ? high_carry : high, low[LowW-1:0]};
-  endfunction
-
-  function automatic word_t sum_squares(input pair_t first, input pair_t second);
-    pair_t pair;
-    pair = compress(first, second.sum);
-    pair = compress(pair, second.carry);
-    return add_split(pair.sum, pair.carry);
-  endfunction
-
-  function automatic logic signed [DataW-1:0] round_err(input pair_t value);
-    pair_t  pair;
-    dev_w_t rounded;
-    pair    = compress(value, DevW'(2 ** (CmaEShift - 1)));
-    rounded = $signed(add_split(pair.sum, pair.carry)) >>> CmaEShift;
-    return sat_data(rounded);
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Modulus deviation m = rsat(mag2(z) - R2, 12, 16)
   // ---------------------------------------------------------------------------
@@ -126,6 +55,69 @@ module tqm_eq_cma
   logic        [PowerW-1:0] power_q;
   logic signed [ DataW-1:0] dev_q;
   dev_w_t                   dev_full;
+  digits_t                  zi_digits;
+  digits_t                  zq_digits;
+  pair_t                    square_i;
+  pair_t                    square_q;
+  pair_t                    power_pair;
+  word_t                    power_sum;
+
+  // Squares in carry-save form
+  tqm_booth #(
+      .Width(DataW)
+  ) u_zi_digits (
+      .value (z.i),
+      .negate(1'b0),
+      .digits(zi_digits)
+  );
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_zq_digits (
+      .value (z.q),
+      .negate(1'b0),
+      .digits(zq_digits)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (DevW)
+  ) u_square_i (
+      .x     (z.i),
+      .digits(zi_digits),
+      .sum   (square_i.sum),
+      .carry (square_i.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (DevW)
+  ) u_square_q (
+      .x     (z.q),
+      .digits(zq_digits),
+      .sum   (square_q.sum),
+      .carry (square_q.carry)
+  );
+
+  tqm_csa #(
+      .Width(DevW),
+      .Terms(4)
+  ) u_power_csa (
+      .terms({square_i_q, square_q_q}),
+      .sum  (power_pair.sum),
+      .carry(power_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(DevW)
+  ) u_power_add (
+      .a       (power_pair.sum),
+      .b       (power_pair.carry),
+      .carry_in(1'b0),
+      .sum     (power_sum)
+  );
 
   // The rounding half is folded into the constant to keep one add
   assign dev_full = ($signed(
@@ -136,10 +128,10 @@ module tqm_eq_cma
 
   always_ff @(posedge clk) begin
     if (square_valid) begin
-      square_i_q <= product(z.i, recode(z.i));
-      square_q_q <= product(z.q, recode(z.q));
+      square_i_q <= square_i;
+      square_q_q <= square_q;
     end
-    if (power_valid) power_q <= PowerW'(sum_squares(square_i_q, square_q_q));
+    if (power_valid) power_q <= PowerW'(power_sum);
     if (dev_valid) dev_q <= sat_data(dev_full);
   end
 
@@ -150,18 +142,89 @@ module tqm_eq_cma
   pair_t              prod_q_q;
   logic    [MetW-1:0] dev_abs_q;
   digits_t            dev_digits;
+  pair_t              prod_i;
+  pair_t              prod_q;
+  pair_t              err_i_pair;
+  pair_t              err_q_pair;
+  word_t              err_i_sum;
+  word_t              err_q_sum;
 
-  assign dev_digits = recode(dev_q);
+  tqm_booth #(
+      .Width(DataW)
+  ) u_dev_digits (
+      .value (dev_q),
+      .negate(1'b0),
+      .digits(dev_digits)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (DevW)
+  ) u_prod_i (
+      .x     (z.i),
+      .digits(dev_digits),
+      .sum   (prod_i.sum),
+      .carry (prod_i.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (DevW)
+  ) u_prod_q (
+      .x     (z.q),
+      .digits(dev_digits),
+      .sum   (prod_q.sum),
+      .carry (prod_q.carry)
+  );
+
+  // Rounding half and the final add of each product
+  tqm_csa #(
+      .Width(DevW),
+      .Terms(3)
+  ) u_err_i_csa (
+      .terms({prod_i_q, DevW'(2 ** (CmaEShift - 1))}),
+      .sum  (err_i_pair.sum),
+      .carry(err_i_pair.carry)
+  );
+
+  tqm_csa #(
+      .Width(DevW),
+      .Terms(3)
+  ) u_err_q_csa (
+      .terms({prod_q_q, DevW'(2 ** (CmaEShift - 1))}),
+      .sum  (err_q_pair.sum),
+      .carry(err_q_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(DevW)
+  ) u_err_i_add (
+      .a       (err_i_pair.sum),
+      .b       (err_i_pair.carry),
+      .carry_in(1'b0),
+      .sum     (err_i_sum)
+  );
+
+  tqm_add_split #(
+      .Width(DevW)
+  ) u_err_q_add (
+      .a       (err_q_pair.sum),
+      .b       (err_q_pair.carry),
+      .carry_in(1'b0),
+      .sum     (err_q_sum)
+  );
 
   always_ff @(posedge clk) begin
     if (prod_valid) begin
-      prod_i_q  <= product(z.i, dev_digits);
-      prod_q_q  <= product(z.q, dev_digits);
+      prod_i_q  <= prod_i;
+      prod_q_q  <= prod_q;
       dev_abs_q <= MetW'($unsigned(dev_q[DataW-1] ? -(DataW + 1)'(dev_q) : (DataW + 1)'(dev_q)));
     end
     if (err_valid) begin
-      err.i <= round_err(prod_i_q);
-      err.q <= round_err(prod_q_q);
+      err.i <= sat_data($signed(err_i_sum) >>> CmaEShift);
+      err.q <= sat_data($signed(err_q_sum) >>> CmaEShift);
     end
   end
 

@@ -14,108 +14,16 @@ module tqm_eq_lane
     output lane_res_t res
 );
 
-  localparam int unsigned Digits = DataW / 2;
-  localparam int unsigned LowW = LaneW / 2;
+  localparam int unsigned Digits = (DataW + 1) / 2;
 
   typedef logic [LaneW-1:0] word_t;
-
-  // Radix-4 digit of a multiplier
-  typedef struct packed {
-    logic neg;
-    logic one;
-    logic two;
-  } digit_t;
-
-  typedef digit_t [Digits-1:0] digits_t;
+  typedef logic [Digits-1:0][2:0] digits_t;
 
   // A sum in carry-save form
   typedef struct packed {
     word_t sum;
     word_t carry;
   } csa_t;
-
-  // ---------------------------------------------------------------------------
-  // Arithmetic helpers
-  // ---------------------------------------------------------------------------
-  function automatic digits_t recode(input logic [DataW-1:0] value);
-    logic [DataW:0] bits;
-    logic [    2:0] window;
-    recode = '0;
-    bits   = {value, 1'b0};
-    for (int d = 0; d < Digits; d++) begin
-      window        = bits[2*d+:3];
-      recode[d].neg = window[2];
-      recode[d].one = window[1] ^ window[0];
-      recode[d].two = (window == 3'b100) || (window == 3'b011);
-    end
-  endfunction
-
-  function automatic csa_t compress(input csa_t in, input word_t term);
-    compress.sum   = in.sum ^ in.carry ^ term;
-    compress.carry = ((in.sum & in.carry) | (in.sum & term) | (in.carry & term)) << 1;
-  endfunction
-
-  function automatic csa_t csa_of(input word_t first, input word_t second);
-    return '{sum: first, carry: second};
-  endfunction
-
-  // Rows of x times y, reduced to a carry-save pair in a tree of four levels
-  function automatic csa_t product(input logic signed [DataW-1:0] x,
-                                   input logic signed [DataW-1:0] y);
-    digits_t digits;
-    word_t   rows   [Digits+1];
-    word_t   row;
-    csa_t    first;
-    csa_t    second;
-    csa_t    third;
-    digits       = recode(y);
-    rows[Digits] = '0;
-    for (int d = 0; d < Digits; d++) begin
-      if (digits[d].one) row = LaneW'(x);
-      else if (digits[d].two) row = LaneW'(x) << 1;
-      else row = '0;
-      if (digits[d].neg) row = ~row;
-      rows[Digits][2*d] = digits[d].neg;
-      rows[d] = row << (2 * d);
-    end
-    first  = compress(csa_of(rows[0], rows[1]), rows[2]);
-    second = compress(csa_of(rows[3], rows[4]), rows[5]);
-    third  = compress(csa_of(rows[6], rows[7]), rows[8]);
-    first  = compress(first, second.sum);
-    second = compress(csa_of(second.carry, third.sum), third.carry);
-    first  = compress(first, second.sum);
-    return compress(first, second.carry);
-  endfunction
-
-  // Ripple carries of the synthesized adders are too slow over the full
-  // width, so the upper half is added for both carries and then selected.
-  // The forced carry enters through an extra low bit, because synthesis would
-  // otherwise share the two upper adders and ripple through an incrementer.
-  function automatic word_t add_split(input word_t left, input word_t right);
-    logic [        LowW:0] low;
-    logic [LaneW-LowW-1:0] high;
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [  LaneW-LowW:0] high_carry;
-    /* verilator lint_on UNUSEDSIGNAL */
-    low        = {1'b0, left[LowW-1:0]} + {1'b0, right[LowW-1:0]};
-    high       = left[LaneW-1:LowW] + right[LaneW-1:LowW];
-    high_carry = {left[LaneW-1:LowW], 1'b1} + {right[LaneW-1:LowW], 1'b1};
-    return {low[LowW] ? high_carry[LaneW-LowW:1] : high, low[LowW-1:0]};
-  endfunction
-
-  function automatic csa_t complement(input csa_t value, input logic invert);
-    return '{sum: value.sum ^ {LaneW{invert}}, carry: value.carry ^ {LaneW{invert}}};
-  endfunction
-
-  // first + second, where a complemented second takes 2 to negate it
-  function automatic lane_w_t add_products(input csa_t first, input csa_t second,
-                                           input logic minus);
-    csa_t pair;
-    pair = compress(first, second.sum);
-    pair = compress(pair, second.carry);
-    pair = compress(pair, {{(LaneW - 2) {1'b0}}, minus, 1'b0});
-    return add_split(pair.sum, pair.carry);
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Multiply stage, subtracted products complemented
@@ -134,6 +42,96 @@ module tqm_eq_lane
   assign m3_left  = square ? b.q : a.q;
   assign m3_right = square ? b.q : b.i;
 
+  digits_t m0_digits;
+  digits_t m1_digits;
+  digits_t m2_digits;
+  digits_t m3_digits;
+  csa_t    m0;
+  csa_t    m1;
+  csa_t    m2;
+  csa_t    m3;
+  word_t   m1_invert;
+  word_t   m2_invert;
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_m0_digits (
+      .value (m0_right),
+      .negate(1'b0),
+      .digits(m0_digits)
+  );
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_m1_digits (
+      .value (m1_right),
+      .negate(1'b0),
+      .digits(m1_digits)
+  );
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_m2_digits (
+      .value (m2_right),
+      .negate(1'b0),
+      .digits(m2_digits)
+  );
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_m3_digits (
+      .value (m3_right),
+      .negate(1'b0),
+      .digits(m3_digits)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (LaneW)
+  ) u_m0 (
+      .x     (a.i),
+      .digits(m0_digits),
+      .sum   (m0.sum),
+      .carry (m0.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (LaneW)
+  ) u_m1 (
+      .x     (a.q),
+      .digits(m1_digits),
+      .sum   (m1.sum),
+      .carry (m1.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (LaneW)
+  ) u_m2 (
+      .x     (m2_left),
+      .digits(m2_digits),
+      .sum   (m2.sum),
+      .carry (m2.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (LaneW)
+  ) u_m3 (
+      .x     (m3_left),
+      .digits(m3_digits),
+      .sum   (m3.sum),
+      .carry (m3.carry)
+  );
+
+  assign m1_invert = {LaneW{!(conj | square)}};
+  assign m2_invert = {LaneW{conj}};
+
   csa_t m0_q;
   csa_t m1_q;
   csa_t m2_q;
@@ -142,10 +140,10 @@ module tqm_eq_lane
   logic diff_im_q;
 
   always_ff @(posedge clk) begin
-    m0_q      <= product(a.i, m0_right);
-    m1_q      <= complement(product(a.q, m1_right), !(conj | square));
-    m2_q      <= complement(product(m2_left, m2_right), conj);
-    m3_q      <= product(m3_left, m3_right);
+    m0_q      <= m0;
+    m1_q      <= '{sum: m1.sum ^ m1_invert, carry: m1.carry ^ m1_invert};
+    m2_q      <= '{sum: m2.sum ^ m2_invert, carry: m2.carry ^ m2_invert};
+    m3_q      <= m3;
     sum_re_q  <= conj | square;
     diff_im_q <= conj;
   end
@@ -153,9 +151,51 @@ module tqm_eq_lane
   // ---------------------------------------------------------------------------
   // Add stage
   // ---------------------------------------------------------------------------
+  // first + second, where a complemented second takes 2 to negate it
+  csa_t  re_pair;
+  csa_t  im_pair;
+  word_t re_sum;
+  word_t im_sum;
+
+  tqm_csa #(
+      .Width(LaneW),
+      .Terms(5)
+  ) u_re_csa (
+      .terms({m0_q, m1_q, LaneW'({!sum_re_q, 1'b0})}),
+      .sum  (re_pair.sum),
+      .carry(re_pair.carry)
+  );
+
+  tqm_csa #(
+      .Width(LaneW),
+      .Terms(5)
+  ) u_im_csa (
+      .terms({m3_q, m2_q, LaneW'({diff_im_q, 1'b0})}),
+      .sum  (im_pair.sum),
+      .carry(im_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(LaneW)
+  ) u_re_add (
+      .a       (re_pair.sum),
+      .b       (re_pair.carry),
+      .carry_in(1'b0),
+      .sum     (re_sum)
+  );
+
+  tqm_add_split #(
+      .Width(LaneW)
+  ) u_im_add (
+      .a       (im_pair.sum),
+      .b       (im_pair.carry),
+      .carry_in(1'b0),
+      .sum     (im_sum)
+  );
+
   always_ff @(posedge clk) begin
-    res.i <= add_products(m0_q, m1_q, !sum_re_q);
-    res.q <= add_products(m3_q, m2_q, diff_im_q);
+    res.i <= re_sum;
+    res.q <= im_sum;
   end
 
 endmodule

@@ -259,8 +259,7 @@ module tqm_slc
   // ---------------------------------------------------------------------------
   // Error power arithmetic
   // ---------------------------------------------------------------------------
-  localparam int unsigned Digits = DataW / 2;
-  localparam int unsigned LowW = SumW / 2;
+  localparam int unsigned Digits = (DataW + 1) / 2;
 
   typedef logic [SumW-1:0] word_t;
 
@@ -268,56 +267,6 @@ module tqm_slc
     word_t sum;
     word_t carry;
   } pair_t;
-
-  function automatic pair_t compress(input pair_t in, input word_t term);
-    compress.sum   = in.sum ^ in.carry ^ term;
-    compress.carry = ((in.sum & in.carry) | (in.sum & term) | (in.carry & term)) << 1;
-  endfunction
-
-  // Radix-4 rows of x squared, reduced to a carry-save pair
-  function automatic pair_t square_pair(input logic signed [DataW-1:0] x);
-    logic  [DataW:0] bits;
-    logic  [    2:0] window;
-    logic            neg;
-    logic            one;
-    logic            two;
-    word_t           row;
-    word_t           negs;
-    pair_t           pair;
-    bits = {x, 1'b0};
-    negs = '0;
-    pair = '0;
-    for (int d = 0; d < Digits; d++) begin
-      window = bits[2*d+:3];
-      neg    = window[2];
-      one    = window[1] ^ window[0];
-      two    = (window == 3'b100) || (window == 3'b011);
-      if (one) row = SumW'(x);
-      else if (two) row = SumW'(x) << 1;
-      else row = '0;
-      if (neg) row = ~row;
-      negs[2*d] = neg;
-      pair = compress(pair, row << (2 * d));
-    end
-    return compress(pair, negs);
-  endfunction
-
-  // Ripple carries of the synthesized adders are too slow over the full
-  // width, so the upper half is added for both carries and then selected by
-  // gates, because synthesis would otherwise merge the two upper adders.
-  function automatic word_t add_split(input word_t a, input word_t b);
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [       LowW:0] low;
-    logic [SumW-LowW-1:0] high;
-    logic [SumW-LowW-1:0] select;
-    logic [SumW-LowW-1:0] high_carry;
-    /* verilator lint_on UNUSEDSIGNAL */
-    low        = {1'b0, a[LowW-1:0]} + {1'b0, b[LowW-1:0]};
-    high       = a[SumW-1:LowW] + b[SumW-1:LowW];
-    high_carry = a[SumW-1:LowW] + b[SumW-1:LowW] + 1'b1;
-    select     = {(SumW - LowW) {low[LowW]}};
-    return {(select & high_carry) | (~select & high), low[LowW-1:0]};
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Error power and window update
@@ -332,13 +281,72 @@ module tqm_slc
   logic  [ ShortW-1:0] eshort_new_q;
 
   // Both squares are below 2^30, so the sum modulo 2^32 is exact
-  assign err_pow_pair = compress(compress(err_sq_i_q, err_sq_q_q.sum), err_sq_q_q.carry);
-  assign err_pow_sum  = add_split(err_pow_pair.sum, err_pow_pair.carry);
+  logic [Digits-1:0][2:0] err_i_digits;
+  logic [Digits-1:0][2:0] err_q_digits;
+  pair_t err_sq_i;
+  pair_t err_sq_q;
+
+  // Squares of the error in carry-save form
+  tqm_booth #(
+      .Width(DataW)
+  ) u_err_i_digits (
+      .value (res_q.err.i),
+      .negate(1'b0),
+      .digits(err_i_digits)
+  );
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_err_q_digits (
+      .value (res_q.err.q),
+      .negate(1'b0),
+      .digits(err_q_digits)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (SumW)
+  ) u_err_sq_i (
+      .x     (res_q.err.i),
+      .digits(err_i_digits),
+      .sum   (err_sq_i.sum),
+      .carry (err_sq_i.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (SumW)
+  ) u_err_sq_q (
+      .x     (res_q.err.q),
+      .digits(err_q_digits),
+      .sum   (err_sq_q.sum),
+      .carry (err_sq_q.carry)
+  );
+
+  tqm_csa #(
+      .Width(SumW),
+      .Terms(4)
+  ) u_err_pow_csa (
+      .terms({err_sq_i_q, err_sq_q_q}),
+      .sum  (err_pow_pair.sum),
+      .carry(err_pow_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(SumW)
+  ) u_err_pow_add (
+      .a       (err_pow_pair.sum),
+      .b       (err_pow_pair.carry),
+      .carry_in(1'b0),
+      .sum     (err_pow_sum)
+  );
 
   always_ff @(posedge clk) begin
     if (live_q[TSlc]) begin
-      err_sq_i_q <= square_pair(res_q.err.i);
-      err_sq_q_q <= square_pair(res_q.err.q);
+      err_sq_i_q <= err_sq_i;
+      err_sq_q_q <= err_sq_q;
     end
     if (live_q[TSlc+1]) begin
       err_pow_q <= (|err_pow_sum[SumW-1:ErrPowW]) ? ErrPowMax : err_pow_sum[ErrPowW-1:0];

@@ -19,7 +19,6 @@ module tqm_tim_farrow
   localparam int unsigned C0W = 16;
   localparam int unsigned HW = 17;  // Horner partial sums
   localparam int unsigned ProdW = HW + MuW + 1;
-  localparam int unsigned LowW = ProdW / 2;
   localparam int unsigned Digits = (MuW + 2) / 2;  // unsigned phase
 
   localparam logic signed [HW-1:0] ZMax = HW'(2 ** (DataW - 1) - 1);
@@ -27,14 +26,7 @@ module tqm_tim_farrow
 
   typedef logic [ProdW-1:0] prod_t;
 
-  // Radix-4 digit of a phase
-  typedef struct packed {
-    logic neg;
-    logic one;
-    logic two;
-  } digit_t;
-
-  typedef digit_t [Digits-1:0] digits_t;
+  typedef logic [Digits-1:0][2:0] digits_t;
 
   // A sum in carry-save form
   typedef struct packed {
@@ -43,74 +35,36 @@ module tqm_tim_farrow
   } pair_t;
 
   // ---------------------------------------------------------------------------
-  // Arithmetic helpers
-  // ---------------------------------------------------------------------------
-  function automatic digits_t recode(input logic [MuW-1:0] phase);
-    logic [2*Digits:0] bits;
-    logic [       2:0] window;
-    recode = '0;
-    bits   = {(2 * Digits)'(phase), 1'b0};
-    for (int d = 0; d < Digits; d++) begin
-      window        = bits[2*d+:3];
-      recode[d].neg = window[2];
-      recode[d].one = window[1] ^ window[0];
-      recode[d].two = (window == 3'b100) || (window == 3'b011);
-    end
-  endfunction
-
-  function automatic pair_t compress(input pair_t in, input prod_t term);
-    compress.sum   = in.sum ^ in.carry ^ term;
-    compress.carry = ((in.sum & in.carry) | (in.sum & term) | (in.carry & term)) << 1;
-  endfunction
-
-  // Rows of x times the phase, reduced to a carry-save pair
-  function automatic pair_t product(input logic signed [HW-1:0] x, input digits_t multiplier);
-    prod_t row;
-    prod_t negs;
-    pair_t pair;
-    negs = '0;
-    pair = '0;
-    for (int d = 0; d < Digits; d++) begin
-      if (multiplier[d].one) row = ProdW'(x);
-      else if (multiplier[d].two) row = ProdW'(x) << 1;
-      else row = '0;
-      if (multiplier[d].neg) row = ~row;
-      negs[2*d] = multiplier[d].neg;
-      pair = compress(pair, row << (2 * d));
-    end
-    return compress(pair, negs);
-  endfunction
-
-  // Ripple carries of the synthesized adders are too slow over the full
-  // width, so the upper half is added for both carries and then selected.
-  function automatic prod_t add_split(input prod_t a, input prod_t b);
-    logic [        LowW:0] low;
-    logic [ProdW-LowW-1:0] high;
-    logic [ProdW-LowW-1:0] high_carry;
-    low        = {1'b0, a[LowW-1:0]} + {1'b0, b[LowW-1:0]};
-    high       = a[ProdW-1:LowW] + b[ProdW-1:LowW];
-    high_carry = a[ProdW-1:LowW] + b[ProdW-1:LowW] + 1'b1;
-    return {low[LowW] ? high_carry : high, low[LowW-1:0]};
-  endfunction
-
-  // Product scaled back by the phase, plus a term. The term is added above the
-  // bits that the shift drops, which gives the same result as adding it after
-  // the shift.
-  function automatic logic signed [HW-1:0] scale_add(input pair_t prod,
-                                                     input logic signed [HW-1:0] term);
-    pair_t pair;
-    prod_t total;
-    pair  = compress(prod, ProdW'(term) << MuW);
-    total = add_split(pair.sum, pair.carry);
-    return HW'(total >> MuW);
-  endfunction
-
-  // ---------------------------------------------------------------------------
   // Phase pipeline
   // ---------------------------------------------------------------------------
   // The phase is recoded into digits on its way to each product.
   logic [MuW-1:0] mu_s1, mu_s2, mu_s3, mu_s4, mu_s5, mu_s6;
   digits_t digits_s3, digits_s5, digits_s7;
+  digits_t digits_s2, digits_s4, digits_s6;
+
+  tqm_booth #(
+      .Width(MuW + 1)
+  ) u_digits_s2 (
+      .value ({1'b0, mu_s2}),
+      .negate(1'b0),
+      .digits(digits_s2)
+  );
+
+  tqm_booth #(
+      .Width(MuW + 1)
+  ) u_digits_s4 (
+      .value ({1'b0, mu_s4}),
+      .negate(1'b0),
+      .digits(digits_s4)
+  );
+
+  tqm_booth #(
+      .Width(MuW + 1)
+  ) u_digits_s6 (
+      .value ({1'b0, mu_s6}),
+      .negate(1'b0),
+      .digits(digits_s6)
+  );
 
   always_ff @(posedge clk) begin
     mu_s1     <= mu;
@@ -119,9 +73,9 @@ module tqm_tim_farrow
     mu_s4     <= mu_s3;
     mu_s5     <= mu_s4;
     mu_s6     <= mu_s5;
-    digits_s3 <= recode(mu_s2);
-    digits_s5 <= recode(mu_s4);
-    digits_s7 <= recode(mu_s6);
+    digits_s3 <= digits_s2;
+    digits_s5 <= digits_s4;
+    digits_s7 <= digits_s6;
   end
 
   // ---------------------------------------------------------------------------
@@ -177,13 +131,25 @@ module tqm_tim_farrow
     end
 
     // Horner, c3 mu + c2
+    pair_t                 s4_prod;
     pair_t                 s4_m;
     logic signed [C2W-1:0] s4_c2;
     logic signed [C1W-1:0] s4_c1;
     logic signed [C0W-1:0] s4_c0;
 
+    tqm_mul_cs #(
+        .XW    (HW),
+        .Digits(Digits),
+        .Width (ProdW)
+    ) u_s4_mul (
+        .x     (HW'(s3_c3)),
+        .digits(digits_s3),
+        .sum   (s4_prod.sum),
+        .carry (s4_prod.carry)
+    );
+
     always_ff @(posedge clk) begin
-      s4_m  <= product(HW'(s3_c3), digits_s3);
+      s4_m  <= s4_prod;
       s4_c2 <= s3_c2;
       s4_c1 <= s3_c1;
       s4_c0 <= s3_c0;
@@ -192,45 +158,132 @@ module tqm_tim_farrow
     logic signed [ HW-1:0] s5_h;
     logic signed [C1W-1:0] s5_c1;
     logic signed [C0W-1:0] s5_c0;
+    pair_t                 s5_pair;
+    prod_t                 s5_total;
+
+    // Product scaled back by the phase, plus a term. The term is added above
+    // the bits that the shift drops, which gives the same result as adding it
+    // after the shift.
+    tqm_csa #(
+        .Width(ProdW),
+        .Terms(3)
+    ) u_s5_csa (
+        .terms({s4_m, ProdW'(s4_c2) << MuW}),
+        .sum  (s5_pair.sum),
+        .carry(s5_pair.carry)
+    );
+
+    tqm_add_split #(
+        .Width(ProdW)
+    ) u_s5_add (
+        .a       (s5_pair.sum),
+        .b       (s5_pair.carry),
+        .carry_in(1'b0),
+        .sum     (s5_total)
+    );
 
     always_ff @(posedge clk) begin
-      s5_h  <= scale_add(s4_m, s4_c2);
+      s5_h  <= HW'(s5_total >> MuW);
       s5_c1 <= s4_c1;
       s5_c0 <= s4_c0;
     end
 
     // Horner, h2 mu + c1
+    pair_t                 s6_prod;
     pair_t                 s6_m;
     logic signed [C1W-1:0] s6_c1;
     logic signed [C0W-1:0] s6_c0;
 
+    tqm_mul_cs #(
+        .XW    (HW),
+        .Digits(Digits),
+        .Width (ProdW)
+    ) u_s6_mul (
+        .x     (s5_h),
+        .digits(digits_s5),
+        .sum   (s6_prod.sum),
+        .carry (s6_prod.carry)
+    );
+
     always_ff @(posedge clk) begin
-      s6_m  <= product(s5_h, digits_s5);
+      s6_m  <= s6_prod;
       s6_c1 <= s5_c1;
       s6_c0 <= s5_c0;
     end
 
     logic signed [ HW-1:0] s7_h;
     logic signed [C0W-1:0] s7_c0;
+    pair_t                 s7_pair;
+    prod_t                 s7_total;
+
+    tqm_csa #(
+        .Width(ProdW),
+        .Terms(3)
+    ) u_s7_csa (
+        .terms({s6_m, ProdW'(s6_c1) << MuW}),
+        .sum  (s7_pair.sum),
+        .carry(s7_pair.carry)
+    );
+
+    tqm_add_split #(
+        .Width(ProdW)
+    ) u_s7_add (
+        .a       (s7_pair.sum),
+        .b       (s7_pair.carry),
+        .carry_in(1'b0),
+        .sum     (s7_total)
+    );
 
     always_ff @(posedge clk) begin
-      s7_h  <= scale_add(s6_m, s6_c1);
+      s7_h  <= HW'(s7_total >> MuW);
       s7_c0 <= s6_c0;
     end
 
     // Horner, h1 mu + c0
+    pair_t                 s8_prod;
     pair_t                 s8_m;
     logic signed [C0W-1:0] s8_c0;
 
+    tqm_mul_cs #(
+        .XW    (HW),
+        .Digits(Digits),
+        .Width (ProdW)
+    ) u_s8_mul (
+        .x     (s7_h),
+        .digits(digits_s7),
+        .sum   (s8_prod.sum),
+        .carry (s8_prod.carry)
+    );
+
     always_ff @(posedge clk) begin
-      s8_m  <= product(s7_h, digits_s7);
+      s8_m  <= s8_prod;
       s8_c0 <= s7_c0;
     end
 
     // Sum and saturation
     logic signed [HW-1:0] s9_sum;
+    pair_t                s9_pair;
+    prod_t                s9_total;
 
-    assign s9_sum = scale_add(s8_m, HW'(s8_c0));
+    tqm_csa #(
+        .Width(ProdW),
+        .Terms(3)
+    ) u_s9_csa (
+        .terms({s8_m, ProdW'(HW'(s8_c0)) << MuW}),
+        .sum  (s9_pair.sum),
+        .carry(s9_pair.carry)
+    );
+
+    tqm_add_split #(
+        .Width(ProdW)
+    ) u_s9_add (
+        .a       (s9_pair.sum),
+        .b       (s9_pair.carry),
+        .carry_in(1'b0),
+        .sum     (s9_total)
+    );
+
+    assign s9_sum = HW'(s9_total >> MuW);
 
     always_ff @(posedge clk) begin
       if (s9_sum > ZMax) begin

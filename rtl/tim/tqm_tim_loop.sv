@@ -52,90 +52,15 @@ module tqm_tim_loop
   localparam logic signed [RawW-1:0] RawMin = RawW'({1'b0, StepMin});
   localparam logic signed [RawW-1:0] RawMax = RawW'({1'b0, StepMax});
 
-  // ---------------------------------------------------------------------------
-  // Arithmetic helpers
-  // ---------------------------------------------------------------------------
-  localparam int unsigned Digits = DataW / 2;
-  localparam int unsigned LowW = RawW / 2;
+  localparam int unsigned Digits = (DataW + 1) / 2;
 
   typedef logic [RawW-1:0] word_t;
-
-  // Radix-4 digit of a multiplier
-  typedef struct packed {
-    logic neg;
-    logic one;
-    logic two;
-  } digit_t;
-
-  typedef digit_t [Digits-1:0] digits_t;
 
   // A sum in carry-save form
   typedef struct packed {
     word_t sum;
     word_t carry;
   } csa_t;
-
-  function automatic digits_t recode(input logic [DataW-1:0] value);
-    logic [DataW:0] bits;
-    logic [    2:0] window;
-    recode = '0;
-    bits   = {value, 1'b0};
-    for (int d = 0; d < Digits; d++) begin
-      window        = bits[2*d+:3];
-      recode[d].neg = window[2];
-      recode[d].one = window[1] ^ window[0];
-      recode[d].two = (window == 3'b100) || (window == 3'b011);
-    end
-  endfunction
-
-  function automatic csa_t compress(input csa_t in, input word_t term);
-    compress.sum   = in.sum ^ in.carry ^ term;
-    compress.carry = ((in.sum & in.carry) | (in.sum & term) | (in.carry & term)) << 1;
-  endfunction
-
-  // Rows of x times y, reduced to a carry-save pair
-  function automatic csa_t product(input logic signed [DataW-1:0] x,
-                                   input logic signed [DataW-1:0] y);
-    digits_t digits;
-    word_t   row;
-    word_t   negs;
-    csa_t    pair;
-    digits = recode(y);
-    negs   = '0;
-    pair   = '0;
-    for (int d = 0; d < Digits; d++) begin
-      if (digits[d].one) row = RawW'(x);
-      else if (digits[d].two) row = RawW'(x) << 1;
-      else row = '0;
-      if (digits[d].neg) row = ~row;
-      negs[2*d] = digits[d].neg;
-      pair = compress(pair, row << (2 * d));
-    end
-    return compress(pair, negs);
-  endfunction
-
-  // Ripple carries of the synthesized adders are too slow over the full
-  // width, so the upper half is added for both carries and then selected.
-  // The forced carry enters through an extra low bit, because synthesis would
-  // otherwise share the two upper adders and ripple through an incrementer.
-  function automatic word_t add_split(input word_t a, input word_t b);
-    logic [       LowW:0] low;
-    logic [RawW-LowW-1:0] high;
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [  RawW-LowW:0] high_carry;
-    /* verilator lint_on UNUSEDSIGNAL */
-    low        = {1'b0, a[LowW-1:0]} + {1'b0, b[LowW-1:0]};
-    high       = a[RawW-1:LowW] + b[RawW-1:LowW];
-    high_carry = {a[RawW-1:LowW], 1'b1} + {b[RawW-1:LowW], 1'b1};
-    return {low[LowW] ? high_carry[RawW-LowW:1] : high, low[LowW-1:0]};
-  endfunction
-
-  function automatic word_t add_products(input csa_t first, input csa_t second);
-    csa_t pair;
-    pair = compress(first, second.sum);
-    pair = compress(pair, second.carry);
-    return add_split(pair.sum, pair.carry);
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Detector
@@ -153,17 +78,79 @@ module tqm_tim_loop
     mid_q <= scaled.mid.q;
   end
 
+  logic [Digits-1:0][2:0] mid_i_digits, mid_q_digits;
+  csa_t prod_i_next, prod_q_next;
   csa_t prod_i, prod_q;
 
+  tqm_booth #(
+      .Width(DataW)
+  ) u_mid_i_digits (
+      .value (mid_i),
+      .negate(1'b0),
+      .digits(mid_i_digits)
+  );
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_mid_q_digits (
+      .value (mid_q),
+      .negate(1'b0),
+      .digits(mid_q_digits)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (RawW)
+  ) u_prod_i (
+      .x     (d_i),
+      .digits(mid_i_digits),
+      .sum   (prod_i_next.sum),
+      .carry (prod_i_next.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (RawW)
+  ) u_prod_q (
+      .x     (d_q),
+      .digits(mid_q_digits),
+      .sum   (prod_q_next.sum),
+      .carry (prod_q_next.carry)
+  );
+
   always_ff @(posedge clk) begin
-    prod_i <= product(d_i, mid_i);
-    prod_q <= product(d_q, mid_q);
+    prod_i <= prod_i_next;
+    prod_q <= prod_q_next;
   end
 
   logic signed [DetW-1:0] raw;
+  csa_t raw_pair;
+  /* verilator lint_off UNUSEDSIGNAL */
+  word_t raw_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tqm_csa #(
+      .Width(RawW),
+      .Terms(4)
+  ) u_raw_csa (
+      .terms({prod_i, prod_q}),
+      .sum  (raw_pair.sum),
+      .carry(raw_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(RawW)
+  ) u_raw_add (
+      .a       (raw_pair.sum),
+      .b       (raw_pair.carry),
+      .carry_in(1'b0),
+      .sum     (raw_sum)
+  );
 
   always_ff @(posedge clk) begin
-    raw <= DetW'(add_products(prod_i, prod_q));
+    raw <= DetW'(raw_sum);
   end
 
   // Error and loop shifts
@@ -193,8 +180,20 @@ module tqm_tim_loop
   // ---------------------------------------------------------------------------
   logic signed [  SumW-1:0] int_sum;
   logic signed [IntegW-1:0] prop_hold;
+  /* verilator lint_off UNUSEDSIGNAL */
+  word_t                    int_raw;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign int_sum = SumW'(add_split(RawW'(integ), RawW'(int_step)));
+  tqm_add_split #(
+      .Width(RawW)
+  ) u_int_add (
+      .a       (RawW'(integ)),
+      .b       (RawW'(int_step)),
+      .carry_in(1'b0),
+      .sum     (int_raw)
+  );
+
+  assign int_sum = SumW'(int_raw);
 
   always_ff @(posedge clk) begin
     if (freeze) begin
@@ -211,8 +210,20 @@ module tqm_tim_loop
 
   logic signed [  SumW-1:0] corr_sum;
   logic signed [IntegW-1:0] corr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  word_t                    corr_raw;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign corr_sum = SumW'(add_split(RawW'(integ_next >>> IntegShift), RawW'(prop_hold)));
+  tqm_add_split #(
+      .Width(RawW)
+  ) u_corr_add (
+      .a       (RawW'(integ_next >>> IntegShift)),
+      .b       (RawW'(prop_hold)),
+      .carry_in(1'b0),
+      .sum     (corr_raw)
+  );
+
+  assign corr_sum = SumW'(corr_raw);
 
   always_ff @(posedge clk) begin
     if (corr_sum > IntMax) begin
@@ -225,9 +236,19 @@ module tqm_tim_loop
   end
 
   logic signed [RawW-1:0] step_raw;
+  word_t                  step_sum;
+
+  tqm_add_split #(
+      .Width(RawW)
+  ) u_step_add (
+      .a       (RawW'(tim_step)),
+      .b       (RawW'(corr)),
+      .carry_in(1'b0),
+      .sum     (step_sum)
+  );
 
   always_ff @(posedge clk) begin
-    step_raw <= add_split(RawW'(tim_step), RawW'(corr));
+    step_raw <= step_sum;
   end
 
   always_ff @(posedge clk) begin

@@ -17,6 +17,12 @@ rtl/if/tqm_slc_if.sv
 rtl/if/tqm_slot_if.sv
 rtl/if/tqm_win_if.sv
 
+// Arithmetic
+rtl/common/tqm_booth.sv
+rtl/common/tqm_csa.sv
+rtl/common/tqm_mul_cs.sv
+rtl/common/tqm_add_split.sv
+
 // Carrier unit
 rtl/car/tqm_car_pkg.sv
 rtl/car/tqm_sincos_rom_pkg.sv

@@ -1,0 +1,48 @@
+// =============================================================================
+// tqm_mul_cs.sv : Booth multiplier with carry-save output
+// =============================================================================
+
+module tqm_mul_cs #(
+    parameter int unsigned XW     = 16,
+    parameter int unsigned Digits = 8,
+    parameter int unsigned Width  = 32
+) (
+    input  logic signed [    XW-1:0]      x,
+    input  logic        [Digits-1:0][2:0] digits,
+    output logic        [ Width-1:0]      sum,
+    output logic        [ Width-1:0]      carry
+);
+
+  localparam int unsigned Neg = 2;
+  localparam int unsigned One = 1;
+  localparam int unsigned Two = 0;
+
+  logic [Width-1:0] x_wide;
+  logic [Digits:0][Width-1:0] rows;
+
+  assign x_wide = Width'(x);
+
+  // Partial products
+  always_comb begin
+    rows[Digits] = '0;
+    for (int d = 0; d < Digits; d++) begin
+      logic [Width-1:0] row;
+      if (digits[d][One]) row = x_wide;
+      else if (digits[d][Two]) row = x_wide << 1;
+      else row = '0;
+      if (digits[d][Neg]) row = ~row;
+      rows[d] = row << (2 * d);
+      rows[Digits][2*d] = digits[d][Neg];
+    end
+  end
+
+  tqm_csa #(
+      .Width(Width),
+      .Terms(Digits + 1)
+  ) u_csa (
+      .terms(rows),
+      .sum  (sum),
+      .carry(carry)
+  );
+
+endmodule
