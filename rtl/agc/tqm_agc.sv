@@ -340,12 +340,14 @@ module tqm_agc
 
   // Products of the filter outputs and their rounded sums
   for (genvar k = 0; k < 4; k++) begin : g_scale
-    logic signed [MulW-1:0] x;
-    csa_t                   round_pair;
+    logic signed [DataW-1:0] source;
+    logic signed [ MulW-1:0] x;
+    csa_t                    round_pair;
 
-    assign x = MulW'((k == 0) ? mf.pair.mid.i :
-                     (k == 1) ? mf.pair.mid.q :
-                     (k == 2) ? mf.pair.on.i : mf.pair.on.q);
+    assign source = (k == 0) ? mf.pair.mid.i :
+                    (k == 1) ? mf.pair.mid.q :
+                    (k == 2) ? mf.pair.on.i : mf.pair.on.q;
+    assign x      = MulW'(source);
 
     tqm_mul_cs #(
         .XW    (MulW),

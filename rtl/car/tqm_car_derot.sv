@@ -102,8 +102,8 @@ module tqm_car_derot
   pair_t                  zqs;
   pair_t                  zqc;
   pair_t                  zis;
-  word_t [4:0]            zsum_i_terms;
-  word_t [4:0]            zsum_q_terms;
+  logic [5*SumW-1:0]      zsum_i_terms;
+  logic [5*SumW-1:0]      zsum_q_terms;
   pair_t                  zsum_i_pair;
   pair_t                  zsum_q_pair;
   word_t                  zsum_i;
@@ -249,8 +249,8 @@ module tqm_car_derot
   pair_t                  eqs;
   pair_t                  eis;
   pair_t                  eqc;
-  word_t [4:0]            esum_i_terms;
-  word_t [4:0]            esum_q_terms;
+  logic [5*SumW-1:0]      esum_i_terms;
+  logic [5*SumW-1:0]      esum_q_terms;
   pair_t                  esum_i_pair;
   pair_t                  esum_q_pair;
   word_t                  esum_i;

@@ -175,7 +175,7 @@ module tqm_car_pd
 
   logic signed [DdW-1:0] dd;
   logic signed [FdProdW-1:0] fd;
-  logic [2:0][SquareW-1:0] fd_terms;
+  logic [3*SquareW-1:0] fd_terms;
   pair_t fd_pair;
   /* verilator lint_off UNUSEDSIGNAL */
   word_t fd_sum;

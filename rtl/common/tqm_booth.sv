@@ -20,7 +20,7 @@ module tqm_booth #(
 
   // Flipping every sign negates the product, zero digits included, because a
   // negated zero row is all ones plus its sign bit.
-  assign bits = {(2 * Digits)'($signed(value)), 1'b0};
+  assign bits = {{(2 * Digits - Width + 1) {value[Width-1]}}, value[Width-2:0], 1'b0};
 
   for (genvar d = 0; d < Digits; d++) begin : g_digit
     logic [2:0] window;

@@ -6,19 +6,19 @@ module tqm_csa #(
     parameter int unsigned Width = 32,
     parameter int unsigned Terms = 3
 ) (
-    input  logic [Terms-1:0][Width-1:0] terms,
-    output logic [      Width-1:0]      sum,
-    output logic [      Width-1:0]      carry
+    input  logic [Terms*Width-1:0] terms,
+    output logic [      Width-1:0] sum,
+    output logic [      Width-1:0] carry
 );
 
   // ---------------------------------------------------------------------------
   // Tree shape
   // ---------------------------------------------------------------------------
   function automatic int unsigned rows_after(input int unsigned levels);
-    int unsigned rows;
-    rows = Terms;
-    for (int level = 0; level < levels; level++) rows = 2 * (rows / 3) + rows % 3;
-    return rows;
+    int unsigned count;
+    count = Terms;
+    for (int level = 0; level < levels; level++) count = 2 * (count / 3) + count % 3;
+    return count;
   endfunction
 
   function automatic int unsigned level_count();
@@ -37,7 +37,9 @@ module tqm_csa #(
   logic [Levels:0][Terms-1:0][Width-1:0] rows;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign rows[0] = terms;
+  for (genvar r = 0; r < Terms; r++) begin : g_term
+    assign rows[0][r] = terms[r*Width+:Width];
+  end
 
   for (genvar l = 0; l < Levels; l++) begin : g_level
     localparam int unsigned In = rows_after(l);

@@ -18,21 +18,21 @@ module tqm_mul_cs #(
   localparam int unsigned Two = 0;
 
   logic [Width-1:0] x_wide;
-  logic [Digits:0][Width-1:0] rows;
+  logic [(Digits+1)*Width-1:0] rows;
 
   assign x_wide = Width'(x);
 
   // Partial products
   always_comb begin
-    rows[Digits] = '0;
+    rows = '0;
     for (int d = 0; d < Digits; d++) begin
       logic [Width-1:0] row;
       if (digits[d][One]) row = x_wide;
       else if (digits[d][Two]) row = x_wide << 1;
       else row = '0;
       if (digits[d][Neg]) row = ~row;
-      rows[d] = row << (2 * d);
-      rows[Digits][2*d] = digits[d][Neg];
+      rows[d*Width+:Width] = row << (2 * d);
+      rows[Digits*Width+2*d] = digits[d][Neg];
     end
   end
 

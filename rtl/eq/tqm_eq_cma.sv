@@ -60,7 +60,9 @@ module tqm_eq_cma
   pair_t                    square_i;
   pair_t                    square_q;
   pair_t                    power_pair;
+  /* verilator lint_off UNUSEDSIGNAL */
   word_t                    power_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Squares in carry-save form
   tqm_booth #(
