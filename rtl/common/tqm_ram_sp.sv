@@ -33,15 +33,20 @@ module tqm_ram_sp #(
     // -------------------------------------------------------------------------
     // Flop array
     // -------------------------------------------------------------------------
-    logic [Width-1:0] mem  [Depth];
-    logic [Width-1:0] rd_q;
-
-    always_ff @(posedge clk) begin
-      if (wr_en) mem[wr_addr] <= wr_data;
-      if (rd_en) rd_q <= mem[rd_addr];
-    end
-
-    assign rd_data = rd_q;
+    // Below the macro size both wrappers build the same flops, so the array
+    // is taken from the 1R1W wrapper.
+    tqm_ram_1r1w #(
+        .Depth(Depth),
+        .Width(Width)
+    ) u_flops (
+        .clk    (clk),
+        .rd_en  (rd_en),
+        .rd_addr(rd_addr),
+        .rd_data(rd_data),
+        .wr_en  (wr_en),
+        .wr_addr(wr_addr),
+        .wr_data(wr_data)
+    );
 
   end else begin : g_macro
 
