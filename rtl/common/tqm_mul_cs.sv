@@ -22,15 +22,13 @@ module tqm_mul_cs #(
 
   assign x_wide = Width'(x);
 
-  // Partial products
+  // Partial products, one and two never set together
   always_comb begin
     rows = '0;
     for (int d = 0; d < Digits; d++) begin
       logic [Width-1:0] row;
-      if (digits[d][One]) row = x_wide;
-      else if (digits[d][Two]) row = x_wide << 1;
-      else row = '0;
-      if (digits[d][Neg]) row = ~row;
+      row = ({Width{digits[d][One]}} & x_wide) | ({Width{digits[d][Two]}} & (x_wide << 1));
+      row = row ^ {Width{digits[d][Neg]}};
       rows[d*Width+:Width] = row << (2 * d);
       rows[Digits*Width+2*d] = digits[d][Neg];
     end

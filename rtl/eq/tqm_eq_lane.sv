@@ -28,62 +28,64 @@ module tqm_eq_lane
   // ---------------------------------------------------------------------------
   // Multiply stage, subtracted products complemented
   // ---------------------------------------------------------------------------
-  logic signed [DataW-1:0] m0_right;
-  logic signed [DataW-1:0] m1_right;
+  // The mode arrives late, so the operands are recoded first and the digits
+  // are picked after, to keep the recoder off the mode path.
+  digits_t ai_digits;
+  digits_t aq_digits;
+  digits_t bi_digits;
+  digits_t bq_digits;
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_ai_digits (
+      .value (a.i),
+      .negate(1'b0),
+      .digits(ai_digits)
+  );
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_aq_digits (
+      .value (a.q),
+      .negate(1'b0),
+      .digits(aq_digits)
+  );
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_bi_digits (
+      .value (b.i),
+      .negate(1'b0),
+      .digits(bi_digits)
+  );
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_bq_digits (
+      .value (b.q),
+      .negate(1'b0),
+      .digits(bq_digits)
+  );
+
   logic signed [DataW-1:0] m2_left;
-  logic signed [DataW-1:0] m2_right;
   logic signed [DataW-1:0] m3_left;
-  logic signed [DataW-1:0] m3_right;
+  digits_t                 m0_digits;
+  digits_t                 m1_digits;
+  digits_t                 m2_digits;
+  digits_t                 m3_digits;
+  csa_t                    m0;
+  csa_t                    m1;
+  csa_t                    m2;
+  csa_t                    m3;
+  word_t                   m1_invert;
+  word_t                   m2_invert;
 
-  assign m0_right = square ? a.i : b.i;
-  assign m1_right = square ? a.q : b.q;
-  assign m2_left  = square ? b.i : a.i;
-  assign m2_right = square ? b.i : b.q;
-  assign m3_left  = square ? b.q : a.q;
-  assign m3_right = square ? b.q : b.i;
-
-  digits_t m0_digits;
-  digits_t m1_digits;
-  digits_t m2_digits;
-  digits_t m3_digits;
-  csa_t    m0;
-  csa_t    m1;
-  csa_t    m2;
-  csa_t    m3;
-  word_t   m1_invert;
-  word_t   m2_invert;
-
-  tqm_booth #(
-      .Width(DataW)
-  ) u_m0_digits (
-      .value (m0_right),
-      .negate(1'b0),
-      .digits(m0_digits)
-  );
-
-  tqm_booth #(
-      .Width(DataW)
-  ) u_m1_digits (
-      .value (m1_right),
-      .negate(1'b0),
-      .digits(m1_digits)
-  );
-
-  tqm_booth #(
-      .Width(DataW)
-  ) u_m2_digits (
-      .value (m2_right),
-      .negate(1'b0),
-      .digits(m2_digits)
-  );
-
-  tqm_booth #(
-      .Width(DataW)
-  ) u_m3_digits (
-      .value (m3_right),
-      .negate(1'b0),
-      .digits(m3_digits)
-  );
+  assign m2_left   = square ? b.i : a.i;
+  assign m3_left   = square ? b.q : a.q;
+  assign m0_digits = square ? ai_digits : bi_digits;
+  assign m1_digits = square ? aq_digits : bq_digits;
+  assign m2_digits = square ? bi_digits : bq_digits;
+  assign m3_digits = square ? bq_digits : bi_digits;
 
   tqm_mul_cs #(
       .XW    (DataW),
@@ -151,7 +153,7 @@ module tqm_eq_lane
   // ---------------------------------------------------------------------------
   // Add stage
   // ---------------------------------------------------------------------------
-  // first + second, where a complemented second takes 2 to negate it
+  // A complemented product takes 2 to negate it, one for each half of its pair
   csa_t  re_pair;
   csa_t  im_pair;
   word_t re_sum;
