@@ -49,29 +49,9 @@ module tqm_eq_update
     return StepW'(shifted);
   endfunction
 
-  // Ripple carries of the synthesized adders are too slow over the full
-  // width, so the upper half is added for both carries and then selected.
-  // The forced carry enters through an extra low bit, and the halves are
-  // picked by gates, because synthesis would otherwise merge the two upper
-  // adders back into one ripple.
   localparam int unsigned TwiceW = StepW + 2;
-  localparam int unsigned LowW = TwiceW / 2;
 
   typedef logic signed [TwiceW-1:0] twice_t;
-
-  function automatic twice_t add_split(input twice_t a, input twice_t b, input logic carry_in);
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [       LowW+1:0] low;
-    logic [TwiceW-LowW-1:0] high;
-    logic [TwiceW-LowW-1:0] select;
-    logic [  TwiceW-LowW:0] high_carry;
-    /* verilator lint_on UNUSEDSIGNAL */
-    low        = {1'b0, a[LowW-1:0], carry_in} + {1'b0, b[LowW-1:0], carry_in};
-    high       = a[TwiceW-1:LowW] + b[TwiceW-1:LowW];
-    high_carry = {a[TwiceW-1:LowW], 1'b1} + {b[TwiceW-1:LowW], 1'b1};
-    select     = {(TwiceW - LowW) {low[LowW+1]}};
-    return {(select & high_carry[TwiceW-LowW:1]) | (~select & high), low[LowW:1]};
-  endfunction
 
   // c - rnd(g, s) = asr(2c - h, 1), then saturated to the coefficient width
   typedef struct packed {
@@ -83,7 +63,7 @@ module tqm_eq_update
     twice_t                      twice;
     logic signed [    StepW-1:0] next;
     logic        [StepW-CoefW:0] top;
-    twice = add_split(TwiceW'(coef) <<< 1, ~TwiceW'(step), 1'b1);
+    twice = (TwiceW'(coef) <<< 1) - TwiceW'(step);
     next  = StepW'(twice >>> 1);
     top   = next[StepW-1:CoefW-1];
 
