@@ -86,28 +86,28 @@ module tqm_car_derot
   // ---------------------------------------------------------------------------
   // Derotation, y = sat(rnd(z exp(-j 2 pi phi)) + d)
   // ---------------------------------------------------------------------------
-  pair_t                  zic_q;
-  pair_t                  zqs_q;
-  pair_t                  zqc_q;
-  pair_t                  zis_q;
-  cplx_t                  dfe1_q;
-  cplx_t                  dfe2_q;
-  logic signed [SumW-1:0] zsum_i_q;
-  logic signed [SumW-1:0] zsum_q_q;
-  logic signed [  YW-1:0] ysum_i_q;
-  logic signed [  YW-1:0] ysum_q_q;
-  digits_t                cos_digits;
-  digits_t                sin_digits;
-  pair_t                  zic;
-  pair_t                  zqs;
-  pair_t                  zqc;
-  pair_t                  zis;
-  logic [5*SumW-1:0]      zsum_i_terms;
-  logic [5*SumW-1:0]      zsum_q_terms;
-  pair_t                  zsum_i_pair;
-  pair_t                  zsum_q_pair;
-  word_t                  zsum_i;
-  word_t                  zsum_q;
+  pair_t                    zic_q;
+  pair_t                    zqs_q;
+  pair_t                    zqc_q;
+  pair_t                    zis_q;
+  cplx_t                    dfe1_q;
+  cplx_t                    dfe2_q;
+  logic signed [  SumW-1:0] zsum_i_q;
+  logic signed [  SumW-1:0] zsum_q_q;
+  logic signed [    YW-1:0] ysum_i_q;
+  logic signed [    YW-1:0] ysum_q_q;
+  digits_t                  cos_digits;
+  digits_t                  sin_digits;
+  pair_t                    zic;
+  pair_t                    zqs;
+  pair_t                    zqc;
+  pair_t                    zis;
+  logic        [5*SumW-1:0] zsum_i_terms;
+  logic        [5*SumW-1:0] zsum_q_terms;
+  pair_t                    zsum_i_pair;
+  pair_t                    zsum_q_pair;
+  word_t                    zsum_i;
+  word_t                    zsum_q;
 
   // Table digits
   tqm_booth #(
@@ -233,28 +233,28 @@ module tqm_car_derot
   // ---------------------------------------------------------------------------
   // Error rotation, e exp(+j 2 pi phi)
   // ---------------------------------------------------------------------------
-  pair_t                  eic_q;
-  pair_t                  eqs_q;
-  pair_t                  eis_q;
-  pair_t                  eqc_q;
-  logic signed [SumW-1:0] esum_i_q;
-  logic signed [SumW-1:0] esum_q_q;
-  cplx_t                  err_ffe1_q;
-  cplx_t                  err1_q;
-  cplx_t                  err2_q;
-  cplx_t                  err3_q;
-  digits_t                err_cos_digits;
-  digits_t                err_sin_digits;
-  pair_t                  eic;
-  pair_t                  eqs;
-  pair_t                  eis;
-  pair_t                  eqc;
-  logic [5*SumW-1:0]      esum_i_terms;
-  logic [5*SumW-1:0]      esum_q_terms;
-  pair_t                  esum_i_pair;
-  pair_t                  esum_q_pair;
-  word_t                  esum_i;
-  word_t                  esum_q;
+  pair_t                    eic_q;
+  pair_t                    eqs_q;
+  pair_t                    eis_q;
+  pair_t                    eqc_q;
+  logic signed [  SumW-1:0] esum_i_q;
+  logic signed [  SumW-1:0] esum_q_q;
+  cplx_t                    err_ffe1_q;
+  cplx_t                    err1_q;
+  cplx_t                    err2_q;
+  cplx_t                    err3_q;
+  digits_t                  err_cos_digits;
+  digits_t                  err_sin_digits;
+  pair_t                    eic;
+  pair_t                    eqs;
+  pair_t                    eis;
+  pair_t                    eqc;
+  logic        [5*SumW-1:0] esum_i_terms;
+  logic        [5*SumW-1:0] esum_q_terms;
+  pair_t                    esum_i_pair;
+  pair_t                    esum_q_pair;
+  word_t                    esum_i;
+  word_t                    esum_q;
 
   // Table digits
   tqm_booth #(

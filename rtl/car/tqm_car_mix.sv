@@ -188,9 +188,9 @@ module tqm_car_mix
   // sample k adds k rows of the frequency to the step.
   digits_t off_digits;
   pair_t   off_step;
-  pair_t   step          [WinSmp];
-  pair_t   index_pair    [WinSmp];
-  sum_t    index_sum     [WinSmp];
+  pair_t   step       [WinSmp];
+  pair_t   index_pair [WinSmp];
+  sum_t    index_sum  [WinSmp];
 
   tqm_booth #(
       .Width(InW)
@@ -276,18 +276,18 @@ module tqm_car_mix
   // The tables give magnitudes, and the quadrant signs go into the sample
   // digits, which are recoded while the tables are read. The digits of the
   // sine product of I carry its subtraction as well.
-  digits_t ic_digits     [WinSmp];
-  digits_t qs_digits     [WinSmp];
-  digits_t qc_digits     [WinSmp];
-  digits_t is_digits     [WinSmp];
-  pair_t   ic            [WinSmp];
-  pair_t   qs            [WinSmp];
-  pair_t   qc            [WinSmp];
-  pair_t   is_neg        [WinSmp];
-  pair_t   out_i_pair    [WinSmp];
-  pair_t   out_q_pair    [WinSmp];
-  sum_t    out_i_sum     [WinSmp];
-  sum_t    out_q_sum     [WinSmp];
+  digits_t ic_digits [WinSmp];
+  digits_t qs_digits [WinSmp];
+  digits_t qc_digits [WinSmp];
+  digits_t is_digits [WinSmp];
+  pair_t   ic        [WinSmp];
+  pair_t   qs        [WinSmp];
+  pair_t   qc        [WinSmp];
+  pair_t   is_neg    [WinSmp];
+  pair_t   out_i_pair[WinSmp];
+  pair_t   out_q_pair[WinSmp];
+  sum_t    out_i_sum [WinSmp];
+  sum_t    out_q_sum [WinSmp];
 
   for (genvar k = 0; k < WinSmp; k++) begin : g_rotate
     logic [1:0] quadrant;

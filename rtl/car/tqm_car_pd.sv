@@ -126,12 +126,12 @@ module tqm_car_pd
   // ---------------------------------------------------------------------------
   // Detector products
   // ---------------------------------------------------------------------------
-  logic signed [DdProdW-1:0] qa_q;
-  logic signed [DdProdW-1:0] ia_q;
-  logic [GainDigits-1:0][2:0] gain_digits;
-  pair_t                     fd_prod;
-  pair_t                     fd_prod_q;
-  logic                      outer_q;
+  logic signed [   DdProdW-1:0]      qa_q;
+  logic signed [   DdProdW-1:0]      ia_q;
+  logic        [GainDigits-1:0][2:0] gain_digits;
+  pair_t                             fd_prod;
+  pair_t                             fd_prod_q;
+  logic                              outer_q;
 
   // Gain product in carry-save form
   tqm_booth #(
@@ -181,9 +181,9 @@ module tqm_car_pd
   word_t fd_sum;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign dd      = DdW'(qa_q) - DdW'(ia_q) + DdRound;
+  assign dd       = DdW'(qa_q) - DdW'(ia_q) + DdRound;
   assign fd_terms = {outer_q ? fd_prod_q : '0, word_t'(FdRound)};
-  assign fd      = fd_sum[FdProdW-1:0];
+  assign fd       = fd_sum[FdProdW-1:0];
 
   tqm_csa #(
       .Width(SquareW),

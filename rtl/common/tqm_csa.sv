@@ -51,9 +51,9 @@ module tqm_csa #(
       logic [Width-1:0] b;
       logic [Width-1:0] c;
 
-      assign a               = rows[l][3*g];
-      assign b               = rows[l][3*g+1];
-      assign c               = rows[l][3*g+2];
+      assign a                = rows[l][3*g];
+      assign b                = rows[l][3*g+1];
+      assign c                = rows[l][3*g+2];
       assign rows[l+1][2*g]   = a ^ b ^ c;
       assign rows[l+1][2*g+1] = ((a & b) | (a & c) | (b & c)) << 1;
     end

@@ -271,20 +271,20 @@ module tqm_slc
   // ---------------------------------------------------------------------------
   // Error power and window update
   // ---------------------------------------------------------------------------
-  pair_t               err_sq_i_q;
-  pair_t               err_sq_q_q;
-  pair_t               err_pow_pair;
-  logic  [   SumW-1:0] err_pow_sum;
-  logic  [ErrPowW-1:0] err_pow_q;
-  logic  [   SumW-1:0] sum_new_q;
-  logic  [ CountW-1:0] count_new_q;
-  logic  [ ShortW-1:0] eshort_new_q;
+  pair_t                    err_sq_i_q;
+  pair_t                    err_sq_q_q;
+  pair_t                    err_pow_pair;
+  logic  [   SumW-1:0]      err_pow_sum;
+  logic  [ErrPowW-1:0]      err_pow_q;
+  logic  [   SumW-1:0]      sum_new_q;
+  logic  [ CountW-1:0]      count_new_q;
+  logic  [ ShortW-1:0]      eshort_new_q;
 
   // Both squares are below 2^30, so the sum modulo 2^32 is exact
-  logic [Digits-1:0][2:0] err_i_digits;
-  logic [Digits-1:0][2:0] err_q_digits;
-  pair_t err_sq_i;
-  pair_t err_sq_q;
+  logic  [ Digits-1:0][2:0] err_i_digits;
+  logic  [ Digits-1:0][2:0] err_q_digits;
+  pair_t                    err_sq_i;
+  pair_t                    err_sq_q;
 
   // Squares of the error in carry-save form
   tqm_booth #(

@@ -35,7 +35,7 @@ module tqm_tim_mf
   // ---------------------------------------------------------------------------
   // Coefficient digits, static for the slot
   // ---------------------------------------------------------------------------
-  digits_t coef_digits[MfUnique];
+  digits_t coef_digits [MfUnique];
   digits_t coef_recoded[MfUnique];
 
   for (genvar k = 0; k < MfUnique; k++) begin : g_coef

@@ -2,6 +2,12 @@
 // tb.f : carrier recovery testbench file list
 // =============================================================================
 
+// Arithmetic
+rtl/common/tqm_booth.sv
+rtl/common/tqm_csa.sv
+rtl/common/tqm_mul_cs.sv
+rtl/common/tqm_add_split.sv
+
 // Package and interfaces
 rtl/pkg/tqm_pkg.sv
 rtl/if/tqm_coarse_if.sv
@@ -16,12 +22,6 @@ rtl/if/tqm_seg_if.sv
 rtl/if/tqm_slc_if.sv
 rtl/if/tqm_slot_if.sv
 rtl/if/tqm_win_if.sv
-
-// Arithmetic
-rtl/common/tqm_booth.sv
-rtl/common/tqm_csa.sv
-rtl/common/tqm_mul_cs.sv
-rtl/common/tqm_add_split.sv
 
 // Carrier unit
 rtl/car/tqm_car_pkg.sv

@@ -1,12 +1,12 @@
 // =============================================================================
 // tb.f : timing recovery unit testbench file list
+// =============================================================================
+
 // Arithmetic
 rtl/common/tqm_booth.sv
 rtl/common/tqm_csa.sv
 rtl/common/tqm_mul_cs.sv
 rtl/common/tqm_add_split.sv
-
-// =============================================================================
 
 rtl/pkg/tqm_pkg.sv
 rtl/if/tqm_slot_if.sv
