@@ -15,6 +15,9 @@ TOP_MODEL_SRC := $(wildcard dv/model/*.cpp)
 TOP_SOURCES   := $(filter-out %/tqm_model_run.cpp,$(wildcard dv/harness/*.cpp)) $(TOP_MODEL_SRC)
 TOP_HEADERS   := $(wildcard dv/harness/*.h) $(wildcard dv/model/*.h)
 TOP_JOBS      ?= $(shell nproc)
+TOP_TEST_JOBS ?= 4
+TOP_THREADS   ?= 1
+TOP_SIM_DIR   := $(TOP_DIR)$(if $(filter-out 1,$(TOP_THREADS)),/threads$(TOP_THREADS))
 TOP_KNOWN     := $(TEST_DIR)/known.txt
 
 VL_TOP_FLAGS := --cc --exe --build -j $(TOP_JOBS) --assert -Wno-fatal \
@@ -37,11 +40,14 @@ TOP_LONG_MEASURE := $(shell awk '!/^\#/ && $$2 == "long" && / --measure/ { print
 # -----------------------------------------------------------------------------
 # Builds and stimulus
 # -----------------------------------------------------------------------------
-$(TOP_DIR)/%/sim: $(TOP_FILELISTS)/%.f $(TOP_SOURCES) $(TOP_HEADERS) $(wildcard rtl/*/*.sv rtl/*/*/*.sv)
-	@mkdir -p $(TOP_DIR)/$*
-	verilator $(VL_TOP_FLAGS) -f $< -f $(TOP_MACROS) -Mdir $(TOP_DIR)/$*/obj -o ../sim \
-	  $(abspath $(TOP_SOURCES)) > $(TOP_DIR)/$*/build.log 2>&1 \
-	  || { tail -40 $(TOP_DIR)/$*/build.log; exit 1; }
+# A multithreaded simulator only pays on a host with idle cores, and it slows
+# down by far more than its thread count when the host is oversubscribed.
+$(TOP_SIM_DIR)/%/sim: $(TOP_FILELISTS)/%.f $(TOP_SOURCES) $(TOP_HEADERS) $(wildcard rtl/*/*.sv rtl/*/*/*.sv)
+	@mkdir -p $(TOP_SIM_DIR)/$*
+	verilator $(VL_TOP_FLAGS) $(if $(filter-out 1,$(TOP_THREADS)),--threads $(TOP_THREADS)) \
+	  -f $< -f $(TOP_MACROS) -Mdir $(TOP_SIM_DIR)/$*/obj -o ../sim \
+	  $(abspath $(TOP_SOURCES)) > $(TOP_SIM_DIR)/$*/build.log 2>&1 \
+	  || { tail -40 $(TOP_SIM_DIR)/$*/build.log; exit 1; }
 
 # Model alone on a stimulus folder, for tuning presets without the design
 $(TOP_DIR)/model_run: dv/harness/tqm_model_run.cpp $(TOP_SOURCES) $(TOP_HEADERS)
@@ -59,11 +65,11 @@ $(TOP_STIM_DIR)/%/manifest.txt: $(TOP_CASE_DIR)/%.toml dv/stim/tqm_stim.py
 # A test builds its simulator and stimulus first, so a missing case file or a
 # build error is recorded as an error of that test. A test with --measure runs
 # under tqm_report.py, which fails it when an MER or SER target is missed.
-top_build = $(MAKE) --no-print-directory $(TOP_DIR)/$(call top_field,$(1),3)/sim \
+top_build = $(MAKE) --no-print-directory $(TOP_SIM_DIR)/$(call top_field,$(1),3)/sim \
               $(TOP_STIM_DIR)/$(call top_field,$(1),4)/manifest.txt
 top_run = $(if $(filter --measure,$(call top_options,$(1))), \
             python3 dv/harness/tqm_report.py --stim $(TOP_STIM_DIR) --run --) \
-          $(TOP_DIR)/$(call top_field,$(1),3)/sim --test $(1) \
+          $(TOP_SIM_DIR)/$(call top_field,$(1),3)/sim --test $(1) \
             --stim $(TOP_STIM_DIR)/$(call top_field,$(1),4) \
             --seed $(call top_field,$(1),5) $(call top_options,$(1)) \
             +verilator+rand+reset+2 +verilator+seed+$(call top_field,$(1),5)
@@ -88,8 +94,19 @@ top-$(1):
 endef
 $(foreach test,$(TOP_KNOWN_TESTS),$(eval $(call top_known_rule,$(test))))
 
-test-top: $(TOP_CI_TESTS:%=top-%) $(TOP_KNOWN_TESTS:%=top-%)
-	@cat /dev/null $(TOP_KNOWN_TESTS:%=$(TEST_DIR)/top-%/verdict.txt) > $(TOP_KNOWN)
+# $(call top_batch,TESTS)
+# The simulators and stimulus of a batch are made first, one at a time, so that
+# tests running in parallel never make the same target. A build that fails
+# here is tried again by each test that needs it, which records the error.
+top_batch = $(MAKE) --no-print-directory -k \
+              $(sort $(foreach test,$(1),$(TOP_SIM_DIR)/$(call top_field,$(test),3)/sim \
+                                         $(TOP_STIM_DIR)/$(call top_field,$(test),4)/manifest.txt)); \
+            $(MAKE) --no-print-directory -k -j$(TOP_TEST_JOBS) $(1:%=top-%)
+
+test-top:
+	@$(call top_batch,$(TOP_CI_TESTS) $(TOP_KNOWN_TESTS)); status=$$?; \
+	cat /dev/null $(TOP_KNOWN_TESTS:%=$(TEST_DIR)/top-%/verdict.txt) > $(TOP_KNOWN); \
+	exit $$status
 
 # MER, SER and recovery runs, outside CI. The pull-in and false-lock runs of
 # 420,000 symbols take about 30 minutes each.
@@ -97,7 +114,7 @@ TOP_LONG_TIMEOUT ?= 3600
 
 test-top-long:
 	@mkdir -p $(TEST_DIR) && touch $(RESULTS)
-	@$(MAKE) --no-print-directory -k TEST_TIMEOUT=$(TOP_LONG_TIMEOUT) $(TOP_LONG_TESTS:%=top-%); status=$$?; \
+	@export TEST_TIMEOUT=$(TOP_LONG_TIMEOUT); $(call top_batch,$(TOP_LONG_TESTS)); status=$$?; \
 	python3 dv/harness/tqm_report.py --stim $(TOP_STIM_DIR) \
 	  $(TOP_LONG_MEASURE:%=$(TEST_DIR)/top-%/log.txt) | tee $(TEST_DIR)/top-long-report.txt || status=1; \
 	exit $$status
