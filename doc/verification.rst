@@ -615,6 +615,39 @@ status words of channel C in flight with the model's symbol by symbol, and
 sides. ``--channel C`` keeps only the listed channels of a case, and
 ``--samples N`` cuts every channel to its first N samples.
 
+The simulators are built with one thread at -O2. ``make test-top`` first
+builds the simulators and the stimulus of its tests one at a time, and then
+runs ``TOP_TEST_JOBS`` tests at once (4 by default), each on one thread.
+``make test-top-long`` runs its tests in the same way. ``TOP_THREADS=N``
+builds simulators with N threads in a folder of their own.
+
+The following table gives the speed of ``smoke16`` (seed 1, 644,268 cycles,
+``make top-smoke16``) for each way of building the simulator. The runs of a
+row alternated with runs of the default build on an 8-core host that carried
+a load of 8 to 14 from other jobs.
+
+================================  =================  ==============
+Build                             Cycles per second  Processor time
+================================  =================  ==============
+one thread, -O2 (default)         22,700 to 24,500   26 to 28 s
+one thread, -O3, fast X values    as the default     as the default
+one thread, profile-guided        25,400 to 26,300   24 to 25 s
+two threads                       30,300 to 34,900   37 to 42 s
+four threads                      below 1,100        \-
+================================  =================  ==============
+
+On ``ser256_ci`` (seed 26, 550,399 cycles) the default build ran at 15,300
+cycles per second and the two-thread build at 20,800. Two threads shorten one
+run by about a third but cost 30 to 40% more processor time, so a set of tests finishes sooner with one thread per test and several
+tests at once. Four threads on the loaded host had not finished after 10
+minutes, because every thread waits whenever another one is descheduled. The
+profile-guided build needs a second build and a training run, which cost more
+than its gain of under 10% saves. The harness itself takes about 1% of a run.
+
+With ``TOP_TEST_JOBS=2`` on the same host, the 19 top-level tests of CI took
+5.5 minutes after the builds, against 8.6 minutes of simulation summed over
+the tests.
+
 4.4 Tests
 ---------
 
@@ -714,11 +747,6 @@ The MER of a channel is taken from the MER register and from the soft
 outputs over the LOCKED beats after a settling count. For the symbol error
 rate the decisions are aligned with the transmitted symbols by the lag and
 quarter turn that match best on the first 256 locked beats.
-
-The tests of groups ``ci`` and ``known`` ran one after another under
-``make test-top`` in 493 s, with the three simulators already built (about
-2 minutes each). A single test ran at 17,000 to 28,500 cycles per second,
-``smoke16`` at 26,000, on a host shared with other jobs.
 
 The results of the design on ``mer256`` are given below, with 20,000 beats of
 settling.
