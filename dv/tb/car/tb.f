@@ -2,6 +2,12 @@
 // tb.f : carrier recovery testbench file list
 // =============================================================================
 
+// Arithmetic
+rtl/common/tqm_booth.sv
+rtl/common/tqm_csa.sv
+rtl/common/tqm_mul_cs.sv
+rtl/common/tqm_add_split.sv
+
 // Package and interfaces
 rtl/pkg/tqm_pkg.sv
 rtl/if/tqm_coarse_if.sv
