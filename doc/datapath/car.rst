@@ -278,6 +278,11 @@ The DCO phase of the channel's next symbol is
 so a held loop keeps turning at its frequency from before the hold, moved on
 by the slope in CAR_DD.
 
+The current build follows the rules of this section. The frequency aid and
+the third-order slope of the recovery chapter (Frequency Aid and DCO Slope)
+are not built yet, and neither are the 256-QAM constants R_q = 282 and
+g_q = 21 of the table above, for which the build keeps 422 and 181.
+
 Error Rotation
 ~~~~~~~~~~~~~~
 
