@@ -9,6 +9,7 @@ module tqm_agc_chk
     input logic                clk,
     input logic                rst_n,
     input logic                slot_valid,
+    input logic                slot_reseed,
     input logic                interp_valid,
     input logic                mf_valid,
     input logic                gate_valid,
@@ -44,6 +45,10 @@ module tqm_agc_chk
   // ---------------------------------------------------------------------------
   // Gate and context
   // ---------------------------------------------------------------------------
+  a_reseed_no_impulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_valid && slot_reseed |-> ##TGate !gate.impulse);
+
   a_impulse_freezes :
   assert property (@(posedge clk) disable iff (!rst_n) gate_valid && gate.impulse |-> gate.freeze);
 
@@ -59,6 +64,7 @@ bind tqm_agc tqm_agc_chk u_agc_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .slot_valid  (slot.valid),
+    .slot_reseed (slot.slot.mode.reseed),
     .interp_valid(interp.valid),
     .mf_valid    (mf.valid),
     .gate_valid  (gate.valid),

@@ -36,20 +36,38 @@ module tqm_agc
     logic [3:0] imp_shift;
     logic [3:0] agc_shift;
     logic       freeze;
+    logic       reseed;
   } desc_t;
 
   typedef struct packed {
-    logic [PowW-1:0] pshort;
-    logic [PowW-1:0] plong;
-    logic [ArmW-1:0] armed;
+    logic [PowW-1:0]  pshort;
+    logic [PowW-1:0]  plong;
+    logic [ArmW-1:0]  armed;
+    logic [BandW-1:0] bhi;
+    logic [BandW-1:0] blo;
   } pow_t;
 
   typedef struct packed {
-    logic [PowW-1:0] pshort;
-    logic [PowW-1:0] plong;
-    logic [ArmW-1:0] armed;
-    logic            freeze;
+    logic [PowW-1:0]  pshort;
+    logic [PowW-1:0]  plong;
+    logic [ArmW-1:0]  armed;
+    logic [BandW-1:0] bhi;
+    logic [BandW-1:0] blo;
+    logic             freeze;
   } next_t;
+
+  // z_on + j z_mid and z_on - j z_mid
+  typedef struct packed {
+    logic signed [EdgeW-1:0] hi_i;
+    logic signed [EdgeW-1:0] hi_q;
+    logic signed [EdgeW-1:0] lo_i;
+    logic signed [EdgeW-1:0] lo_q;
+  } edge_t;
+
+  typedef struct packed {
+    logic [BandW-1:0] hi;
+    logic [BandW-1:0] lo;
+  } band_t;
 
   // ---------------------------------------------------------------------------
   // Arithmetic helpers
@@ -159,7 +177,8 @@ module tqm_agc
           qam: slot.slot.cfg.mode.qam,
           imp_shift: slot.slot.cfg.freeze.imp_shift,
           agc_shift: slot.slot.cfg.adapt.agc_shift,
-          freeze: slot.slot.mode.freeze
+          freeze: slot.slot.mode.freeze,
+          reseed: slot.slot.mode.reseed
       };
     end
     for (int unsigned j = 1; j < DescHold; j++) begin
@@ -179,14 +198,27 @@ module tqm_agc
   always_comb begin
     rd_ctx = agc_ctx_t'(seg.rd_data);
     if (desc_q[3].init) begin
-      rd_ctx = '{gain: gain_reset(desc_q[3].qam), pshort: '0, plong: '0, armed: '0};
+      rd_ctx = '{
+          gain: gain_reset(desc_q[3].qam),
+          pshort: '0,
+          plong: '0,
+          armed: '0,
+          bhi: '0,
+          blo: '0
+      };
     end
   end
 
   always_ff @(posedge clk) begin
     if (live_q[TCtx]) begin
       gain_q[0] <= rd_ctx.gain;
-      pow_q[0]  <= '{pshort: rd_ctx.pshort, plong: rd_ctx.plong, armed: rd_ctx.armed};
+      pow_q[0] <= '{
+          pshort: rd_ctx.pshort,
+          plong: rd_ctx.plong,
+          armed: rd_ctx.armed,
+          bhi: rd_ctx.bhi,
+          blo: rd_ctx.blo
+      };
     end
     for (int unsigned j = 1; j < GainHold; j++) begin
       if (live_q[TCtx+4*j]) gain_q[j] <= gain_q[j-1];
@@ -257,7 +289,8 @@ module tqm_agc
   assign long_sum = add_split(WordW'(pow_q[2].plong), WordW'(long_diff_q >>> LongShift), 1'b0);
 
   assign armed_full = (pow_q[2].armed == ArmCount);
-  assign impulse = armed_full && (short_new_q > thresh_q[2]);
+  // A reseed slot takes Ps' as the new reference and raises no impulse
+  assign impulse = armed_full && !desc_q[5].reseed && (short_new_q > thresh_q[2]);
   assign loss = armed_full && (short_new_q[PowW-1:PowW-4] == '0)
       && ({short_new_q[PowW-5:0], 4'd0} < pow_q[2].plong);
 
@@ -271,16 +304,83 @@ module tqm_agc
   assign gate.gate  = gate_q;
 
   // ---------------------------------------------------------------------------
+  // Band-edge powers
+  // ---------------------------------------------------------------------------
+  localparam int unsigned BandInW = WordW - BandShift;
+  localparam word_t BandHalf = WordW'(1) << (BandShift - 1);
+
+  edge_t                     edge_q;
+  logic        [  WordW-1:0] edge_sq_q  [4];
+  band_t                     band_in_q;
+  logic signed [    BandW:0] band_diff_q[2];
+  band_t                     band_upd_q;
+  // The rounded powers keep their top bits only for the saturation test
+  /* verilator lint_off UNUSEDSIGNAL */
+  word_t                     hi_power;
+  word_t                     lo_power;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [BandInW-1:0] hi_round;
+  logic        [BandInW-1:0] lo_round;
+
+  function automatic logic [BandW-1:0] band_sat(input logic [BandInW-1:0] value);
+    return (|value[BandInW-1:BandW]) ? '1 : value[BandW-1:0];
+  endfunction
+
+  assign hi_power = resolve('{sum: edge_sq_q[0], carry: edge_sq_q[1]}, BandHalf);
+  assign lo_power = resolve('{sum: edge_sq_q[2], carry: edge_sq_q[3]}, BandHalf);
+  assign hi_round = hi_power[WordW-1:BandShift];
+  assign lo_round = lo_power[WordW-1:BandShift];
+
+  always_ff @(posedge clk) begin
+    if (interp.valid) begin
+      edge_q <= '{
+          hi_i: EdgeW'(interp.pair.on.i) - EdgeW'(interp.pair.mid.q),
+          hi_q: EdgeW'(interp.pair.on.q) + EdgeW'(interp.pair.mid.i),
+          lo_i: EdgeW'(interp.pair.on.i) + EdgeW'(interp.pair.mid.q),
+          lo_q: EdgeW'(interp.pair.on.q) - EdgeW'(interp.pair.mid.i)
+      };
+    end
+    if (live_q[TInterp+1]) begin
+      edge_sq_q[0] <= unsigned'(WordW'(edge_q.hi_i * edge_q.hi_i));
+      edge_sq_q[1] <= unsigned'(WordW'(edge_q.hi_q * edge_q.hi_q));
+      edge_sq_q[2] <= unsigned'(WordW'(edge_q.lo_i * edge_q.lo_i));
+      edge_sq_q[3] <= unsigned'(WordW'(edge_q.lo_q * edge_q.lo_q));
+    end
+    if (live_q[TInterp+2]) begin
+      band_in_q <= '{hi: band_sat(hi_round), lo: band_sat(lo_round)};
+    end
+    if (live_q[TInterp+3]) begin
+      band_diff_q[0] <= signed'({1'b0, band_in_q.hi}) - signed'({1'b0, pow_q[2].bhi});
+      band_diff_q[1] <= signed'({1'b0, band_in_q.lo}) - signed'({1'b0, pow_q[2].blo});
+    end
+    if (live_q[TGate-1]) begin
+      band_upd_q <= '{
+          hi: BandW'(signed'({1'b0, pow_q[2].bhi}) + (band_diff_q[0] >>> BandShift)),
+          lo: BandW'(signed'({1'b0, pow_q[2].blo}) + (band_diff_q[1] >>> BandShift))
+      };
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Averages and count for the write
   // ---------------------------------------------------------------------------
   next_t next_q[NextHold];
+  logic [PowW-1:0] long_next;
+
+  always_comb begin
+    if (desc_q[5].reseed) long_next = short_new_q;
+    else if (gate_q.freeze) long_next = pow_q[2].plong;
+    else long_next = long_upd_q;
+  end
 
   always_ff @(posedge clk) begin
     if (live_q[TGate]) begin
       next_q[0] <= '{
           pshort: short_new_q,
-          plong: gate_q.freeze ? pow_q[2].plong : long_upd_q,
+          plong: long_next,
           armed: armed_full ? ArmCount : pow_q[2].armed + 1'b1,
+          bhi: gate_q.freeze ? pow_q[2].bhi : band_upd_q.hi,
+          blo: gate_q.freeze ? pow_q[2].blo : band_upd_q.lo,
           freeze: gate_q.freeze
       };
     end
@@ -322,6 +422,30 @@ module tqm_agc
   end
 
   assign met.power = log_q[LogHold-1];
+
+  // ---------------------------------------------------------------------------
+  // Band-edge check, 4 |Bhi' - Blo'| <= Bhi' + Blo'
+  // ---------------------------------------------------------------------------
+  localparam int unsigned CheckW = BandW + 4;
+
+  logic signed [CheckW-1:0] edge_gap_q;
+  logic signed [CheckW-1:0] edge_total_q;
+  logic                     band_ok_q    [LogHold];
+
+  always_ff @(posedge clk) begin
+    if (live_q[TGate+1]) begin
+      edge_gap_q <= CheckW'(signed'({1'b0, next_q[0].bhi}) - signed'({1'b0, next_q[0].blo})) <<< 2;
+      edge_total_q <= CheckW'({1'b0, next_q[0].bhi}) + CheckW'({1'b0, next_q[0].blo});
+    end
+    if (live_q[TGate+2]) begin
+      band_ok_q[0] <= ((edge_total_q - edge_gap_q) >= 0) && ((edge_total_q + edge_gap_q) >= 0);
+    end
+    for (int unsigned j = 1; j < LogHold; j++) begin
+      if (live_q[TGate+2+4*j]) band_ok_q[j] <= band_ok_q[j-1];
+    end
+  end
+
+  assign met.band_ok = band_ok_q[LogHold-1];
 
   // ---------------------------------------------------------------------------
   // Scaling
@@ -452,8 +576,19 @@ module tqm_agc
   // Context write
   // ---------------------------------------------------------------------------
   assign seg.wr_valid = live_q[TAgcWr];
-  assign seg.wr_data = AgcCtxW'(agc_ctx_t
-'{gain: gain_new, pshort: next_q[2].pshort, plong: next_q[2].plong, armed: next_q[2].armed}
-      );
+  agc_ctx_t wr_ctx;
+
+  always_comb begin
+    wr_ctx = '{
+        gain: gain_new,
+        pshort: next_q[2].pshort,
+        plong: next_q[2].plong,
+        armed: next_q[2].armed,
+        bhi: next_q[2].bhi,
+        blo: next_q[2].blo
+    };
+  end
+
+  assign seg.wr_data = AgcCtxW'(wr_ctx);
 
 endmodule

@@ -20,6 +20,9 @@ package tqm_agc_pkg;
   localparam int unsigned PnW = 16;
   localparam int unsigned RecipW = 16;
   localparam int unsigned LogW = 16;  // power report, U5.11
+  localparam int unsigned BandW = 24;  // band-edge power average
+  localparam int unsigned BandShift = 8;
+  localparam int unsigned EdgeW = DataW + 1;  // component of z_on +- j z_mid
 
   localparam logic [ArmW-1:0] ArmCount = 11'd1024;
   localparam logic [GainAccW-1:0] GainMin = 24'd256;
@@ -57,6 +60,8 @@ package tqm_agc_pkg;
     logic [PowW-1:0]     pshort;
     logic [PowW-1:0]     plong;
     logic [ArmW-1:0]     armed;
+    logic [BandW-1:0]    bhi;
+    logic [BandW-1:0]    blo;
   } agc_ctx_t;
 
   localparam int unsigned AgcCtxW = $bits(agc_ctx_t);

@@ -269,6 +269,7 @@ package tqm_pkg;
     logic        fd_lock;        // frequency detector lock
     logic        phase_jump;
     logic        phase_dir;      // 1 for +90 degrees
+    logic        band_ok;        // band-edge powers balanced
   } metric_t;
 
   // ---------------------------------------------------------------------------
