@@ -5,16 +5,22 @@
 module tqm_sup_chk
   import tqm_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              slot_valid,
-    input logic              beat_valid,
-    input logic              st_valid,
-    input logic              ev_lock,
-    input logic              ev_lock_loss,
-    input logic              wr_valid,
-    input mode_t [NumCh-1:0] mode,
-    input logic  [NumCh-1:0] restore
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   slot_valid,
+    input logic                   beat_valid,
+    input logic                   st_valid,
+    input sup_state_e             st_state,
+    input logic                   ev_lock,
+    input logic                   ev_lock_loss,
+    input logic                   ev_warm,
+    input logic                   ev_cold,
+    input logic                   ev_diverge,
+    input logic                   wr_valid,
+    input mode_t      [NumCh-1:0] mode,
+    input logic       [NumCh-1:0] save,
+    input logic       [NumCh-1:0] restore,
+    input logic       [NumCh-1:0] first
 );
 
   // ---------------------------------------------------------------------------
@@ -27,10 +33,30 @@ module tqm_sup_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_valid |-> ##TSupWr (st_valid && wr_valid));
 
-
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
   a_events_with_status :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ev_lock || ev_lock_loss) |-> st_valid && !(ev_lock && ev_lock_loss));
+      (ev_lock || ev_lock_loss || ev_warm || ev_cold || ev_diverge) |-> st_valid);
+
+  a_lock_events_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ev_lock && ev_lock_loss));
+
+  a_reacquire_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ev_warm && ev_cold));
+
+  a_lock_enters_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_lock |-> st_state == SUP_LOCKED);
+
+  a_warm_enters_warm :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_warm |-> st_state == SUP_WARM);
+
+  a_cold_enters_cold :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_cold |-> st_state == SUP_COLD);
+
+  a_diverge_goes_cold :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_diverge |-> ev_cold);
 
   // ---------------------------------------------------------------------------
   // Modes of every channel
@@ -38,14 +64,31 @@ module tqm_sup_chk
   for (genvar c = 0; c < NumCh; c++) begin : g_ch
     a_state_defined :
     assert property (@(posedge clk) disable iff (!rst_n)
-        mode[c].state inside {SUP_OFF, SUP_ACQUIRE, SUP_TRACK, SUP_LOCKED});
+        mode[c].state inside {SUP_OFF, SUP_ACQUIRE, SUP_TRACK, SUP_LOCKED, SUP_WARM, SUP_COLD});
 
     a_dfe_with_lms :
     assert property (@(posedge clk) disable iff (!rst_n)
         mode[c].dfe_on |-> mode[c].eq_mode == EQ_LMS);
 
-    a_no_restore :
-    assert property (@(posedge clk) disable iff (!rst_n) !restore[c]);
+    a_cold_holds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mode[c].state == SUP_COLD |-> mode[c].eq_mode == EQ_HOLD && mode[c].car_mode == CAR_HOLD);
+
+    a_restore_enters_warm :
+    assert property (@(posedge clk) disable iff (!rst_n) restore[c] |-> mode[c].state == SUP_WARM);
+
+    a_save_while_locked :
+    assert property (@(posedge clk) disable iff (!rst_n) save[c] |-> mode[c].state == SUP_LOCKED);
+
+    a_save_not_restore :
+    assert property (@(posedge clk) disable iff (!rst_n) !(save[c] && restore[c]));
+
+    a_reseed_ends_freeze :
+    assert property (@(posedge clk) disable iff (!rst_n) mode[c].reseed |-> !mode[c].freeze);
+
+    a_first_on_reacquire :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        first[c] |-> mode[c].state inside {SUP_WARM, SUP_COLD});
   end
 
 endmodule
@@ -56,9 +99,15 @@ bind tqm_sup tqm_sup_chk u_sup_chk (
     .slot_valid  (slot.valid),
     .beat_valid  (beat.valid),
     .st_valid    (csr.st_valid),
+    .st_state    (csr.st_state),
     .ev_lock     (csr.ev_lock),
     .ev_lock_loss(csr.ev_lock_loss),
+    .ev_warm     (csr.ev_warm),
+    .ev_cold     (csr.ev_cold),
+    .ev_diverge  (csr.ev_diverge),
     .wr_valid    (seg.wr_valid),
     .mode        (mode.mode),
-    .restore     (mode.restore)
+    .save        (mode.save),
+    .restore     (mode.restore),
+    .first       (mode.first)
 );

@@ -40,6 +40,7 @@ module tqm_sup
     logic           first;
     cfg_lock_t      lock;
     logic [7:0]     hangover;
+    logic [11:0]    max_len;
   } desc_t;
 
   typedef struct packed {
@@ -53,7 +54,11 @@ module tqm_sup
     logic [15:0] mer_db;
     logic        mer_new;
     logic [15:0] err_short;
+    logic [15:0] cma_cost;
+    logic [15:0] tap_energy;
     logic        phase_jump;
+    logic        phase_dir;
+    logic        band_ok;
     logic [31:0] car_freq;
     logic [31:0] tim_freq;
     logic [15:0] power;
@@ -66,18 +71,34 @@ module tqm_sup
     logic save;
     logic loss;
     logic timeout;
+    logic settled;
+    logic band_ok;
+    logic freeze_end;
   } cmp_t;
 
   typedef struct packed {
-    sup_state_e        state;
-    logic [BelowW-1:0] below;
-    logic [TimerW-1:0] timer;
-    logic [HoldW-1:0]  hold;
-    logic              save;
-    logic              first;
-    logic              ev_lock;
-    logic              ev_lock_loss;
-    logic              ev_impulse;
+    logic [TimerW-1:0]  timer;
+    logic [DivW-1:0]    div;
+    logic [FrozenW-1:0] frozen;
+  } inc_t;
+
+  typedef struct packed {
+    sup_state_e         state;
+    logic [BelowW-1:0]  below;
+    logic [TimerW-1:0]  timer;
+    logic [HoldW-1:0]   hold;
+    logic [DivW-1:0]    div;
+    logic [FrozenW-1:0] frozen;
+    logic               reseed;
+    logic               save;
+    logic               restore;
+    logic               first;
+    logic               ev_lock;
+    logic               ev_lock_loss;
+    logic               ev_warm;
+    logic               ev_cold;
+    logic               ev_diverge;
+    logic               ev_impulse;
   } next_t;
 
   // ---------------------------------------------------------------------------
@@ -105,7 +126,8 @@ module tqm_sup
           state: slot.slot.mode.state,
           first: slot.slot.first,
           lock: slot.slot.cfg.lock,
-          hangover: slot.slot.cfg.freeze.hangover
+          hangover: slot.slot.cfg.freeze.hangover,
+          max_len: slot.slot.cfg.freeze.max_len
       };
     end
     for (int unsigned j = 1; j < DescHold; j++) begin
@@ -134,7 +156,11 @@ module tqm_sup
           mer_db: met.mer_db,
           mer_new: met.mer_new,
           err_short: met.err_short,
+          cma_cost: met.cma_cost,
+          tap_energy: met.tap_energy,
           phase_jump: met.phase_jump,
+          phase_dir: met.phase_dir,
+          band_ok: met.band_ok,
           car_freq: met.car_freq,
           tim_freq: met.tim_freq,
           power: met.power,
@@ -165,15 +191,30 @@ module tqm_sup
   end
 
   // ---------------------------------------------------------------------------
-  // Threshold comparisons
+  // Threshold comparisons and counts
   // ---------------------------------------------------------------------------
-  cmp_t                   cmp_q;
-  logic      [TimerW-1:0] timer_inc_q;
-  logic      [TimerW-1:0] timer_inc;
-  cfg_lock_t              lock;
+  cmp_t      cmp_q;
+  inc_t      inc_q;
+  inc_t      inc;
+  cfg_lock_t lock;
+  gate_t     slot_gate;
 
   assign lock      = desc_q[12].lock;
-  assign timer_inc = ctx_q[1].timer + 1'b1;
+  assign slot_gate = gate_q[6];
+
+  // The run of frozen symbols saturates, so a zero max_len never ends a freeze
+  always_comb begin
+    inc.timer  = ctx_q[1].timer + 1'b1;
+    inc.div    = diverging(met_q[0].tap_energy, met_q[0].cma_cost) ? ctx_q[1].div + 1'b1 : '0;
+    inc.frozen = '0;
+    if (slot_gate.freeze) begin
+      inc.frozen = (&ctx_q[1].frozen) ? ctx_q[1].frozen : ctx_q[1].frozen + 1'b1;
+    end
+  end
+
+  function automatic logic diverging(input logic [15:0] tap_energy, input logic [15:0] cma_cost);
+    return (tap_energy > TapHigh) || (tap_energy < TapLow) || (cma_cost > CostHigh);
+  endfunction
 
   always_ff @(posedge clk) begin
     if (live_q[TCmp]) begin
@@ -181,10 +222,13 @@ module tqm_sup
           below: met_q[0].err_short < lock.acq_err,
           lock: met_q[0].mer_new && (met_q[0].mer_db >= lock.lock_mer),
           save: met_q[0].mer_new && (met_q[0].mer_db >= lock.save_mer),
-          loss: (met_q[0].err_short > lock.loss_err) || gate_q[6].loss,
-          timeout: (lock.track_timeout != '0) && (timer_inc >= {lock.track_timeout, 8'd0})
+          loss: (met_q[0].err_short > lock.loss_err) || slot_gate.loss,
+          timeout: (lock.track_timeout != '0) && (inc.timer >= {lock.track_timeout, 8'd0}),
+          settled: ctx_q[1].timer >= WarmSettle,
+          band_ok: met_q[0].band_ok,
+          freeze_end: (desc_q[12].max_len != '0) && (inc.frozen >= desc_q[12].max_len)
       };
-      timer_inc_q <= timer_inc;
+      inc_q <= inc;
     end
   end
 
@@ -196,23 +240,20 @@ module tqm_sup
   logic       [ BelowW:0] below_run;
   logic       [HoldW-1:0] hold;
   sup_state_e             state;
+  logic                   active;
+  logic                   saved_valid;
 
-  assign state = desc_q[12].state;
-  assign hold  = ctx_q[2].hold;
+  assign state       = desc_q[12].state;
+  assign hold        = ctx_q[2].hold;
+  assign active      = (state != SUP_OFF) && (state != SUP_COLD);
+  assign saved_valid = mode.saved_valid[desc_q[12].ch];
 
+  // State table. A symbol in an undefined encoding runs as one in ACQUIRE
+  // with a zero count.
   always_comb begin
-    next = '{
-        state: state,
-        below: '0,
-        timer: '0,
-        hold: '0,
-        save: 1'b0,
-        first: 1'b0,
-        ev_lock: 1'b0,
-        ev_lock_loss: 1'b0,
-        ev_impulse: 1'b0
-    };
-    below_run = '0;
+    next       = '0;
+    next.state = state;
+    below_run  = '0;
 
     case (state)
       SUP_OFF: begin
@@ -220,25 +261,33 @@ module tqm_sup
       end
       SUP_TRACK: begin
         if (cmp_q.lock) begin
-          next.state   = SUP_LOCKED;
-          next.ev_lock = 1'b1;
+          next.state = cmp_q.band_ok ? SUP_LOCKED : SUP_COLD;
         end else if (cmp_q.timeout) begin
-          next.state = SUP_ACQUIRE;
+          next.state = SUP_COLD;
         end else begin
-          next.timer = timer_inc_q;
+          next.timer = inc_q.timer;
         end
       end
       SUP_LOCKED: begin
         if (cmp_q.loss) begin
-          next.state        = SUP_ACQUIRE;
-          next.first        = 1'b1;
-          next.ev_lock_loss = 1'b1;
+          next.state = saved_valid ? SUP_WARM : SUP_COLD;
         end else begin
-          next.save = cmp_q.save && !gate_q[6].freeze;
+          next.save = cmp_q.save && !slot_gate.freeze;
         end
       end
+      SUP_WARM: begin
+        if (cmp_q.lock && cmp_q.settled) begin
+          next.state = cmp_q.band_ok ? SUP_LOCKED : SUP_COLD;
+        end else if (cmp_q.timeout) begin
+          next.state = SUP_COLD;
+        end else begin
+          next.timer = inc_q.timer;
+        end
+      end
+      SUP_COLD: begin
+        next.state = SUP_ACQUIRE;
+      end
       default: begin
-        // WARM, COLD and undefined codes run as ACQUIRE from a zero count
         next.state = SUP_ACQUIRE;
         if (cmp_q.below) begin
           below_run = (state == SUP_ACQUIRE) ? {1'b0, ctx_q[2].below} + 1'b1 : 9'd1;
@@ -251,10 +300,32 @@ module tqm_sup
       end
     endcase
 
-    // Only an impulse that finds no freeze running starts a new one
-    next.ev_impulse = gate_q[6].impulse && (hold == '0);
+    // Divergence overrides every other exit of an active state
+    if (active) begin
+      next.div = inc_q.div;
+      if (inc_q.div == DivRun) begin
+        next.state      = SUP_COLD;
+        next.div        = '0;
+        next.save       = 1'b0;
+        next.ev_diverge = 1'b1;
+      end
+    end
 
-    if (gate_q[6].impulse) begin
+    next.ev_lock      = (state != SUP_LOCKED) && (next.state == SUP_LOCKED);
+    next.ev_lock_loss = (state == SUP_LOCKED) && (next.state != SUP_LOCKED);
+    next.ev_warm      = (state != SUP_WARM) && (next.state == SUP_WARM);
+    next.ev_cold      = (state != SUP_COLD) && (next.state == SUP_COLD);
+    next.restore      = next.ev_warm;
+    next.first        = next.ev_warm || next.ev_cold;
+
+    // Freeze hangover, ended by the longest freeze with a reseed of the AGC
+    next.ev_impulse   = slot_gate.impulse && (hold == '0);
+    next.frozen       = inc_q.frozen;
+    if (cmp_q.freeze_end) begin
+      next.hold   = '0;
+      next.frozen = '0;
+      next.reseed = 1'b1;
+    end else if (slot_gate.impulse) begin
       next.hold = desc_q[12].hangover;
     end else if (hold != '0) begin
       next.hold = hold - 1'b1;
@@ -315,62 +386,76 @@ module tqm_sup
   // a write of the same channel.
   mode_t [NumCh-1:0] mode_q;
   logic  [NumCh-1:0] save_q;
+  logic  [NumCh-1:0] restore_q;
   logic  [NumCh-1:0] first_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int unsigned c = 0; c < NumCh; c++) begin
-        mode_q[c] <= state_mode(SUP_OFF, 1'b0);
+        mode_q[c] <= state_mode(SUP_OFF, 1'b0, 1'b0);
       end
-      save_q  <= '0;
-      first_q <= '0;
+      save_q    <= '0;
+      restore_q <= '0;
+      first_q   <= '0;
     end else begin
       for (int unsigned c = 0; c < NumCh; c++) begin
         if (mode.restart[c]) begin
-          mode_q[c]  <= state_mode(SUP_ACQUIRE, 1'b0);
-          save_q[c]  <= 1'b0;
-          first_q[c] <= 1'b0;
+          mode_q[c]    <= state_mode(SUP_ACQUIRE, 1'b0, 1'b0);
+          save_q[c]    <= 1'b0;
+          restore_q[c] <= 1'b0;
+          first_q[c]   <= 1'b0;
         end else if (write && (ch == ChW'(c))) begin
-          mode_q[c]  <= state_mode(state_final, next_q.hold != '0);
-          save_q[c]  <= enabled && next_q.save;
-          first_q[c] <= enabled && next_q.first;
+          mode_q[c]    <= state_mode(state_final, next_q.hold != '0, next_q.reseed);
+          save_q[c]    <= enabled && next_q.save;
+          restore_q[c] <= enabled && next_q.restore;
+          first_q[c]   <= enabled && next_q.first;
         end
       end
     end
   end
 
-  assign mode.mode = mode_q;
-  assign mode.save = save_q;
-  assign mode.first = first_q;
-  assign mode.restore = '0;
+  assign mode.mode          = mode_q;
+  assign mode.save          = save_q;
+  assign mode.restore       = restore_q;
+  assign mode.first         = first_q;
 
   // ---------------------------------------------------------------------------
   // Status and events
   // ---------------------------------------------------------------------------
-  assign csr.st_valid = write;
-  assign csr.st_ch = write ? ch : '0;
-  assign csr.st_state = write ? state_final : SUP_OFF;
+  assign csr.st_valid       = write;
+  assign csr.st_ch          = write ? ch : '0;
+  assign csr.st_state       = write ? state_final : SUP_OFF;
   assign csr.st_saved_valid = write && mode.saved_valid[ch];
-  assign csr.st_mer = write ? met_q[1].mer_db : '0;
-  assign csr.st_car_freq = write ? met_q[1].car_freq : '0;
-  assign csr.st_tim_freq = write ? met_q[1].tim_freq : '0;
-  assign csr.st_power = write ? met_q[1].power : '0;
-  assign csr.st_coef_sat = write && met_q[1].coef_sat;
-  assign csr.ev_lock = write && enabled && next_q.ev_lock;
-  assign csr.ev_lock_loss = write && enabled && next_q.ev_lock_loss;
-  assign csr.ev_impulse = write && next_q.ev_impulse;
-  assign csr.ev_warm = 1'b0;
-  assign csr.ev_cold = 1'b0;
-  assign csr.ev_diverge = 1'b0;
-  assign csr.ev_phase_jump = 1'b0;
-  assign csr.ev_phase_dir = 1'b0;
+  assign csr.st_mer         = write ? met_q[1].mer_db : '0;
+  assign csr.st_car_freq    = write ? met_q[1].car_freq : '0;
+  assign csr.st_tim_freq    = write ? met_q[1].tim_freq : '0;
+  assign csr.st_power       = write ? met_q[1].power : '0;
+  assign csr.st_coef_sat    = write && met_q[1].coef_sat;
+  assign csr.ev_lock        = write && enabled && next_q.ev_lock;
+  assign csr.ev_lock_loss   = write && enabled && next_q.ev_lock_loss;
+  assign csr.ev_warm        = write && enabled && next_q.ev_warm;
+  assign csr.ev_cold        = write && enabled && next_q.ev_cold;
+  assign csr.ev_diverge     = write && enabled && next_q.ev_diverge;
+  assign csr.ev_phase_jump  = write && met_q[1].phase_jump;
+  assign csr.ev_phase_dir   = write && met_q[1].phase_dir;
+  assign csr.ev_impulse     = write && next_q.ev_impulse;
 
   // ---------------------------------------------------------------------------
   // Context write
   // ---------------------------------------------------------------------------
+  sup_ctx_t wr_ctx;
+
+  always_comb begin
+    wr_ctx = '{
+        below: stay ? next_q.below : '0,
+        timer: stay ? next_q.timer : '0,
+        hold: next_q.hold,
+        div: enabled ? next_q.div : '0,
+        frozen: next_q.frozen
+    };
+  end
+
   assign seg.wr_valid = write;
-  assign seg.wr_data = SupCtxW'(sup_ctx_t
-'{below: stay ? next_q.below : '0, timer: stay ? next_q.timer : '0, hold: next_q.hold}
-      );
+  assign seg.wr_data  = SupCtxW'(wr_ctx);
 
 endmodule
