@@ -15,13 +15,19 @@ module tqm_agc_chk
     input logic                gate_valid,
     input gate_t               gate,
     input logic                scaled_valid,
+    input logic                band_ok,
     input logic                wr_valid,
     input logic  [AgcCtxW-1:0] wr_data
 );
 
   agc_ctx_t written;
+  logic     balanced;
 
   assign written = agc_ctx_t'(wr_data);
+
+  // Band-edge check on the written powers, in full precision
+  assign balanced = 27'(4) * 27'(written.bhi > written.blo ? written.bhi - written.blo : written.blo - written.bhi)
+      <= 27'(written.bhi) + 27'(written.blo);
 
   // ---------------------------------------------------------------------------
   // Fixed latencies
@@ -49,6 +55,15 @@ module tqm_agc_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_valid && slot_reseed |-> ##TGate !gate.impulse);
 
+  a_reseed_takes_short :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_valid && slot_reseed |-> ##TAgcWr written.plong == written.pshort);
+
+  a_band_ok_of_written :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_valid |-> ##TMet band_ok == $past(
+      balanced, TMet - TAgcWr
+  ));
+
   a_impulse_freezes :
   assert property (@(posedge clk) disable iff (!rst_n) gate_valid && gate.impulse |-> gate.freeze);
 
@@ -70,6 +85,7 @@ bind tqm_agc tqm_agc_chk u_agc_chk (
     .gate_valid  (gate.valid),
     .gate        (gate.gate),
     .scaled_valid(scaled.valid),
+    .band_ok     (met.band_ok),
     .wr_valid    (seg.wr_valid),
     .wr_data     (seg.wr_data)
 );
