@@ -369,6 +369,11 @@ Restart of a channel                   issue masked until it      FIRST on its n
                                        runs, buffer flushed,
                                        context invalid
 Coefficient saturation                 saturates, never wraps     STICKY bit 2, SATURATE
-Loss of lock                           back to acquisition        LOCK_LOSS, STICKY bit 3,
-                                                                  LOCK_LOSS cause
+Loss of lock                           warm reacquisition when a  LOCK_LOSS, STICKY bit 3,
+                                       save exists, cold          LOCK_LOSS cause, WARM or COLD,
+                                       reacquisition otherwise    REACQUIRE
+Equalizer divergence                   cold reacquisition         DIVERGE and COLD, DIVERGE and
+                                                                  REACQUIRE
+Impulse                                updates frozen, for at     IMPULSE, STICKY bit 4, ERASURE
+                                       most ``max_len`` symbols   on the beats, IMPULSE cause
 =====================================  =========================  ================================

@@ -29,11 +29,13 @@ Field       Format              Meaning                                      Res
 ``pshort``  unsigned 32         short power average Ps                       0
 ``plong``   unsigned 32         long power average Pl                        0
 ``armed``   unsigned 11         symbols since init, saturating at 1,024      0
+``bhi``     unsigned 24         upper band-edge power Bhi                    0
+``blo``     unsigned 24         lower band-edge power Blo                    0
 ==========  ==================  ===========================================  ==============
 
 The packed struct ``agc_ctx_t`` of ``tqm_agc_pkg`` holds the fields in the
-order ``gain``, ``pshort``, ``plong``, ``armed`` from the most significant
-bit down, 99 bits in all (``AgcCtxW``).
+order ``gain``, ``pshort``, ``plong``, ``armed``, ``bhi``, ``blo`` from the
+most significant bit down, 147 bits in all (``AgcCtxW``).
 
 Power Detection
 ~~~~~~~~~~~~~~~
@@ -45,7 +47,7 @@ ShortShift = 2 and LongShift = 8 the unit forms
 * p = mag2(z_on) (exact, at most 2^31)
 * Ps' = Ps + asr(p - Ps, 2)
 * A = (``armed`` = 1024)
-* impulse = A and Ps' > Pl 2^imp
+* impulse = A and Ps' > Pl 2^imp and ``slot.mode.reseed`` is low
 * loss = A and 16 Ps' < Pl
 * freeze = ``slot.mode.freeze`` or impulse
 
@@ -53,8 +55,11 @@ where imp is ``cfg.freeze.imp_shift``. The comparisons are exact, on the
 full-precision products. Both averages stay within the range of their
 inputs, so they fit their 32-bit fields without saturation.
 
-The long average moves only when the slot is not frozen:
+The long average moves only when the slot is not frozen, and a reseed
+request of the sequencer, sent when a freeze reaches its longest length,
+replaces it with the short average:
 
+* Pl' = Ps' when ``slot.mode.reseed`` is set
 * Pl' = Pl + asr(p - Pl, 8) when freeze is low
 * Pl' = Pl when freeze is high
 
@@ -63,6 +68,16 @@ burst has passed. The symbol counter counts every slot,
 ``armed``' = min(``armed`` + 1, 1024), so detection is armed from the
 1,025th symbol after init on. The unit drives ``gate.freeze``,
 ``gate.impulse`` and ``gate.loss`` with ``gate.valid`` at ``TGate``.
+
+Band-Edge Powers
+~~~~~~~~~~~~~~~~
+
+The unit forms Bhi' and Blo' of the Band-Edge Check in the Recovery chapter
+from the pair received at ``TInterp``, and keeps Bhi and Blo when freeze is
+high. The rounded powers rnd(mag2(z_on +- j z_mid), 8) are limited to
+2^24 - 1 before they enter the averages, so both fields stay within 24 bits
+for any input. The unit reports ``band_ok`` = (4 \|Bhi' - Blo'\| <= Bhi' +
+Blo') at ``TMet`` as ``met.band_ok``.
 
 Scaling
 ~~~~~~~
@@ -156,7 +171,7 @@ Port        Interface                   Cycle     Content
 ``gate``    ``tqm_gate_if.src``         24        freeze, impulse and loss
 ``mf``      ``tqm_pair_if.dst``         26        (f_mid, f_on)
 ``scaled``  ``tqm_pair_if.src``         29        (y_mid, y_on)
-``met``     ``tqm_met_if.agc``          48        ``power``
+``met``     ``tqm_met_if.agc``          48        ``power``, ``band_ok``
 ==========  ==========================  ========  =================================
 
 Pipeline
@@ -170,13 +185,14 @@ Cycle   Step
 ======  ================================================================
 13      context data, reset values on ``init``
 14      impulse threshold min(Pl 2^imp, 2^32 - 1)
-19      on-time interpolant squared
-20      p
-21      p - Ps and p - Pl
-22      Ps' and the updated Pl
-23      impulse, loss and freeze
-24      gate out, Pl' and the count
-26      matched-filter pair multiplied by g, power report
+19      on-time interpolant squared, z_on +- j z_mid
+20      p, band-edge components squared
+21      p - Ps and p - Pl, band-edge powers rounded
+22      Ps' and the updated Pl, band-edge differences
+23      impulse, loss and freeze, updated Bhi and Blo
+24      gate out, Pl', Bhi', Blo' and the count
+25      Bhi' - Blo' and Bhi' + Blo'
+26      matched-filter pair multiplied by g, power report, ``band_ok``
 29      scaled pair out, pn
 30      pn Rq
 31      e

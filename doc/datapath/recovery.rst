@@ -16,11 +16,10 @@ The last sections give the recovery rules of the sequencer (WARM and COLD,
 divergence, impulse freeze, band-edge check), which use these blocks.
 
 The three blocks are built and tested on their own (``dv/tb/rcv``), but the
-carrier unit of the current build does not instantiate them, and the
-sequencer of the current build implements only OFF, ACQUIRE, TRACK and
-LOCKED. This chapter is therefore the specification of work that is not yet in
-the engine, and the tests that will cover it are listed as planned in the
-test plan.
+carrier unit of the current build does not instantiate them. The sequencer
+and the gain control implement the recovery rules, and the sequencer rules
+are tested on their own (``dv/tb/sup``). The tests that will cover the
+recovery of the whole engine are listed as planned in the test plan.
 
 The operators of the Conventions section apply throughout. In addition,
 ``msb(x)`` is the position of the leading one of an unsigned x (bit 0 is

@@ -25,9 +25,10 @@ LOCKED       EQ_LMS      on        CAR_DD      the short error rises or the sign
                                                lost, to ACQUIRE
 ===========  ==========  ========  ==========  =======================================
 
-The encodings of WARM and COLD are not entered. A symbol that arrives in
-either of them, or in an undefined encoding, is treated as one in ACQUIRE
-with a zero count.
+WARM and COLD, divergence, the longest freeze and the band-edge check follow
+the Sequencer Recovery section of the Recovery chapter, which replaces the
+TRACK and LOCKED exits above. A symbol that arrives in an undefined encoding
+is treated as one in ACQUIRE with a zero count.
 
 Context
 ~~~~~~~
@@ -41,13 +42,15 @@ reset values are used instead.
 Field       Format              Meaning                                      Reset
 ==========  ==================  ===========================================  ======
 ``below``   unsigned 8          consecutive low-error symbols in ACQUIRE     0
-``timer``   unsigned 24         symbols spent in TRACK                       0
+``timer``   unsigned 24         symbols spent in TRACK or WARM               0
 ``hold``    unsigned 8          freeze hangover count H                      0
+``div``     unsigned 9          consecutive diverged symbols                 0
+``frozen``  unsigned 12         consecutive symbols with ``gate.freeze``     0
 ==========  ==================  ===========================================  ======
 
 The packed struct ``sup_ctx_t`` of ``tqm_sup_pkg`` holds the fields in the
-order ``below``, ``timer``, ``hold`` from the most significant bit down,
-40 bits in all (``SupCtxW``).
+order ``below``, ``timer``, ``hold``, ``div``, ``frozen`` from the most
+significant bit down, 61 bits in all (``SupCtxW``).
 
 Transitions
 ~~~~~~~~~~~
@@ -55,7 +58,8 @@ Transitions
 The decision uses ``cfg.lock``, ``gate.impulse``, ``gate.loss`` and
 ``gate.freeze`` of the slot (``TGate``), ``met.err_short``, ``met.mer_db``
 and ``met.mer_new`` (``TMet``), and the channel's bit of ``csr.enable``
-sampled at ``TSupWr``. With s the state of the symbol, the next state s'
+sampled at ``TSupWr``. The recovery rules add ``met.tap_energy``,
+``met.cma_cost``, ``met.band_ok`` and ``mode.saved_valid``. With s the state of the symbol, the next state s'
 and the new counts are:
 
 * a disabled channel: s' = OFF
@@ -80,16 +84,30 @@ Next Modes
 
 The hangover count follows the impulse flag:
 
+* H' = 0 when the freeze reaches ``cfg.freeze.max_len``
 * H' = ``cfg.freeze.hangover`` when ``gate.impulse`` is set
 * H' = max(H - 1, 0) otherwise
 
+``frozen`` saturates at 4,095, so a ``max_len`` of 0 never ends a freeze.
+
 The unit writes for the next symbol of the channel:
 
-* ``mode`` = the modes of s' from the state table, with ``freeze`` = (H' > 0)
+* ``mode`` = the modes of s' from the state table, with ``freeze`` = (H' > 0),
+  ``reseed`` = 1 when the freeze reached ``max_len``, ``sweep_next`` =
+  (s' = COLD) and ``sweep_skip`` = 0
 * ``save`` = 1 when s = s' = LOCKED, ``mer_new`` is set, ``mer_db`` >=
   ``save_mer`` and ``gate.freeze`` is low
-* ``first`` = 1 when s = LOCKED and s' = ACQUIRE
-* ``restore`` = 0
+* ``restore`` = 1 when s' = WARM and s is not WARM
+* ``first`` = 1 when s' is WARM or COLD and differs from s, so the first
+  beat of every warm or cold reacquisition carries FIRST
+
+Divergence takes precedence over every other exit of the symbol, and it
+clears ``save``. Its run continues across the changes between ACQUIRE,
+TRACK, LOCKED and WARM and restarts from 0 in OFF and COLD. In WARM the lock
+test compares the ``timer`` read from the context, that is the symbols in
+WARM before this one, and the timeout compares ``timer`` + 1, as in TRACK.
+The lock window of TRACK or WARM with ``band_ok`` clear leads to COLD ahead
+of the timeout.
 
 A ``restart`` pulse of the mode interface sets the channel's mode flops to
 the modes of ACQUIRE, with ``freeze``, ``save`` and ``first`` clear. The
@@ -115,13 +133,19 @@ Field                 Value
 ``st_tim_freq``       ``met.tim_freq``
 ``st_power``          ``met.power``
 ``st_coef_sat``       ``met.coef_sat``
-``ev_lock``           s = TRACK and s' = LOCKED
-``ev_lock_loss``      s = LOCKED and s' = ACQUIRE on an enabled channel
+``ev_lock``           s' = LOCKED and s is not LOCKED
+``ev_lock_loss``      s = LOCKED and s' is not LOCKED
+``ev_warm``           s' = WARM and s is not WARM
+``ev_cold``           s' = COLD and s is not COLD
+``ev_diverge``        the divergence run reached 256 in this symbol
+``ev_phase_jump``     ``met.phase_jump``
+``ev_phase_dir``      ``met.phase_dir``
 ``ev_impulse``        ``gate.impulse`` and H = 0 (an impulse that starts a freeze)
 ====================  ==============================================================
 
-``ev_warm``, ``ev_cold``, ``ev_diverge``, ``ev_phase_jump`` and
-``ev_phase_dir`` are 0. Every field is 0 in a cycle without a slot.
+``ev_lock``, ``ev_lock_loss``, ``ev_warm``, ``ev_cold`` and ``ev_diverge``
+are 0 on a channel that is disabled at ``TSupWr``. Every field is 0 in a
+cycle without a slot.
 
 Output Beat
 ~~~~~~~~~~~
