@@ -20,7 +20,7 @@ MACRO_MODELS := $(filter %.sv,$(shell cat $(MACROS_F)))
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-UNIT_TBS     ?= ctx tim eq car slc rcv sup
+UNIT_TBS     ?= ctx tim eq car slc rcv agc sup
 SEED         ?= 1
 TEST_TIMEOUT ?= 900
 TB_DIR       := dv/tb

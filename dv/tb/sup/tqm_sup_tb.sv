@@ -665,7 +665,7 @@ module tqm_sup_tb;
     wait (issued >= RunSlots);
     repeat (80) @(posedge clk);
 
-    foreach (hits[name]) $display("%-30s %0d", name, hits[name]);
+    foreach (hits[name]) $display("%s: %0d", name, hits[name]);
     foreach (required[k]) begin
       if (!hits.exists(required[k])) begin
         errors++;
