@@ -314,7 +314,7 @@ module tqm_agc
   band_t                     band_in_q;
   logic signed [    BandW:0] band_diff_q[2];
   band_t                     band_upd_q;
-  // The rounded powers keep their top bits only for the saturation test
+  // The shift of the rounding drops the low bits of both sums
   /* verilator lint_off UNUSEDSIGNAL */
   word_t                     hi_power;
   word_t                     lo_power;
