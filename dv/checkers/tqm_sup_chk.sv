@@ -66,9 +66,21 @@ module tqm_sup_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         mode[c].state inside {SUP_OFF, SUP_ACQUIRE, SUP_TRACK, SUP_LOCKED, SUP_WARM, SUP_COLD});
 
-    a_dfe_with_lms :
+    a_dfe_not_cma :
     assert property (@(posedge clk) disable iff (!rst_n)
-        mode[c].dfe_on |-> mode[c].eq_mode == EQ_LMS);
+        mode[c].dfe_on |-> mode[c].eq_mode != EQ_CMA);
+
+    a_dfe_only_when_decided :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mode[c].dfe_on |-> mode[c].state inside {SUP_TRACK, SUP_LOCKED, SUP_WARM});
+
+    a_fine_when_locked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mode[c].state inside {SUP_LOCKED, SUP_WARM} |-> mode[c].fine);
+
+    a_lock_preset_by_state :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mode[c].lock_preset == (mode[c].state inside {SUP_LOCKED, SUP_WARM}));
 
     a_cold_holds :
     assert property (@(posedge clk) disable iff (!rst_n)

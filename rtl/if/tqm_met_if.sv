@@ -2,43 +2,58 @@
 // tqm_met_if.sv : per-symbol metrics to the sequencer
 // =============================================================================
 
-// Every field is valid in the cycle TMet after issue. The sweep control reads
-// fd_lock inside the carrier unit, so its unused warning at the sequencer is
-// waived.
+// Every field is valid in the cycle TMet after issue.
 interface tqm_met_if;
   logic        valid;
 
   // slicer
-  logic [15:0] mer_db;      // last complete window, Q8.8 dB
-  logic        mer_new;     // a window completed with this symbol
-  logic [15:0] err_short;   // short error power
+  logic [15:0] mer_db;          // last complete window, Q8.8 dB
+  logic        mer_new;         // a window completed with this symbol
+  logic [15:0] err_short;       // short error power
 
   // equalizer
-  logic [15:0] cma_cost;    // short CMA cost
-  logic [15:0] tap_energy;  // last complete measure
-  logic        coef_sat;    // a coefficient saturated in this slot
+  logic [15:0] cma_cost;        // short CMA cost
+  logic [15:0] tap_energy;      // last complete measure
+  logic        coef_sat;        // a coefficient saturated in this slot
 
   // carrier
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-variable"
   logic        fd_lock;
-`pragma diagnostic pop
+  logic        sweep_expired;   // dwell at the sweep position expired
   logic        phase_jump;
-  logic        phase_dir;   // 1 for +90 degrees
-  logic [31:0] car_freq;    // fine loop integrator, cycles per symbol 2^-32
+  logic        phase_dir;       // 1 for +90 degrees
+  logic [31:0] car_freq;        // fine loop integrator, cycles per symbol 2^-32
 
   // timing and gain
-  logic [31:0] tim_freq;    // loop integrator
-  logic [15:0] power;       // long average power, log scale
-  logic        band_ok;     // band-edge powers balanced
+  logic [31:0] tim_freq;        // loop integrator
+  logic [15:0] power;           // long average power, log scale
+  logic        band_ok;         // band-edge powers balanced
 
   modport slc(output valid, output mer_db, output mer_new, output err_short);
   modport eq(output cma_cost, output tap_energy, output coef_sat);
-  modport car(output fd_lock, output phase_jump, output phase_dir, output car_freq);
+  modport car(
+      output fd_lock,
+      output sweep_expired,
+      output phase_jump,
+      output phase_dir,
+      output car_freq
+  );
   modport tim(output tim_freq);
   modport agc(output power, output band_ok);
   modport sup(
-      input valid, input mer_db, input mer_new, input err_short, input cma_cost,
-      input tap_energy, input coef_sat, input fd_lock, input phase_jump, input phase_dir,
-      input car_freq, input tim_freq, input power, input band_ok);
+      input valid,
+      input mer_db,
+      input mer_new,
+      input err_short,
+      input cma_cost,
+      input tap_energy,
+      input coef_sat,
+      input fd_lock,
+      input sweep_expired,
+      input phase_jump,
+      input phase_dir,
+      input car_freq,
+      input tim_freq,
+      input power,
+      input band_ok
+  );
 endinterface

@@ -155,7 +155,7 @@ package tqm_pkg;
 
   typedef struct packed {
     logic [15:0] loss_err;       // short error power, loss of lock
-    logic [15:0] acq_err;        // short error power, CMA hand-over
+    logic [15:0] acq_err;        // kept in the map, not read
     logic [15:0] save_mer;       // MER save level, Q8.8 dB
     logic [15:0] lock_mer;       // MER lock level, Q8.8 dB
     logic [15:0] track_timeout;  // symbols / 256
@@ -178,7 +178,8 @@ package tqm_pkg;
     cfg_sweep_t    sweep;
     cfg_lock_t     lock;
     cfg_adapt_t    adapt;
-    cfg_car_gain_t car_gain;
+    cfg_car_gain_t car_lock_gain;  // LOCKED and WARM
+    cfg_car_gain_t car_gain;       // every other state
     cfg_tim_gain_t tim_gain;
     logic [15:0]   rate_ratio;   // Rs/Fs, U0.16
     logic [31:0]   tim_step;     // Fs/(2 Rs), U8.24 samples per half symbol
@@ -197,6 +198,8 @@ package tqm_pkg;
     logic        sweep_next;     // step the sweep at this slot
     logic        sweep_skip;     // and skip the old position for one pass
     logic        reseed;         // reseed the AGC power references
+    logic        fine;           // equalizer step shifts grow by 2
+    logic        lock_preset;    // carrier loop takes CAR_LOCK
   } mode_t;
 
   // ---------------------------------------------------------------------------
@@ -270,6 +273,7 @@ package tqm_pkg;
     logic        phase_jump;
     logic        phase_dir;      // 1 for +90 degrees
     logic        band_ok;        // band-edge powers balanced
+    logic        sweep_expired;  // dwell at the sweep position expired
   } metric_t;
 
   // ---------------------------------------------------------------------------
@@ -328,6 +332,7 @@ package tqm_pkg;
   localparam logic [5:0]  CfgSweepRange = 6'h24;
   localparam logic [5:0]  CfgSweepDwell = 6'h28;
   localparam logic [5:0]  CfgFreeze     = 6'h2C;
+  localparam logic [5:0]  CfgCarLock    = 6'h30;
 
   // Channel status words
   localparam logic [5:0]  StatState     = 6'h00;

@@ -33,12 +33,20 @@ module tqm_sup
   localparam int unsigned MetHold = 2;  // cycles 49 to 56
   localparam int unsigned LastLive = TSupWr;
 
+  // The lock levels of cfg.lock without acq_err, which no rule reads
+  typedef struct packed {
+    logic [15:0] loss_err;
+    logic [15:0] save_mer;
+    logic [15:0] lock_mer;
+    logic [15:0] track_timeout;
+  } levels_t;
+
   typedef struct packed {
     logic           init;
     logic [ChW-1:0] ch;
     sup_state_e     state;
     logic           first;
-    cfg_lock_t      lock;
+    levels_t        lock;
     logic [7:0]     hangover;
     logic [11:0]    max_len;
   } desc_t;
@@ -54,6 +62,8 @@ module tqm_sup
     logic [15:0] mer_db;
     logic        mer_new;
     logic [15:0] err_short;
+    logic        fd_lock;
+    logic        sweep_expired;
     logic [15:0] cma_cost;
     logic [15:0] tap_energy;
     logic        phase_jump;
@@ -66,7 +76,8 @@ module tqm_sup
   } met_t;
 
   typedef struct packed {
-    logic below;
+    logic handover;
+    logic expired;
     logic lock;
     logic save;
     logic loss;
@@ -77,15 +88,14 @@ module tqm_sup
   } cmp_t;
 
   typedef struct packed {
-    logic [TimerW-1:0]  timer;
+    timer_t             timer;
     logic [DivW-1:0]    div;
     logic [FrozenW-1:0] frozen;
   } inc_t;
 
   typedef struct packed {
     sup_state_e         state;
-    logic [BelowW-1:0]  below;
-    logic [TimerW-1:0]  timer;
+    timer_t             timer;
     logic [HoldW-1:0]   hold;
     logic [DivW-1:0]    div;
     logic [FrozenW-1:0] frozen;
@@ -99,6 +109,7 @@ module tqm_sup
     logic               ev_cold;
     logic               ev_diverge;
     logic               ev_impulse;
+    mode_t              mode;
   } next_t;
 
   // ---------------------------------------------------------------------------
@@ -125,7 +136,12 @@ module tqm_sup
           ch: slot.slot.ch,
           state: slot.slot.mode.state,
           first: slot.slot.first,
-          lock: slot.slot.cfg.lock,
+          lock: '{
+              loss_err: slot.slot.cfg.lock.loss_err,
+              save_mer: slot.slot.cfg.lock.save_mer,
+              lock_mer: slot.slot.cfg.lock.lock_mer,
+              track_timeout: slot.slot.cfg.lock.track_timeout
+          },
           hangover: slot.slot.cfg.freeze.hangover,
           max_len: slot.slot.cfg.freeze.max_len
       };
@@ -156,6 +172,8 @@ module tqm_sup
           mer_db: met.mer_db,
           mer_new: met.mer_new,
           err_short: met.err_short,
+          fd_lock: met.fd_lock,
+          sweep_expired: met.sweep_expired,
           cma_cost: met.cma_cost,
           tap_energy: met.tap_energy,
           phase_jump: met.phase_jump,
@@ -193,18 +211,19 @@ module tqm_sup
   // ---------------------------------------------------------------------------
   // Threshold comparisons and counts
   // ---------------------------------------------------------------------------
-  cmp_t      cmp_q;
-  inc_t      inc_q;
-  inc_t      inc;
-  cfg_lock_t lock;
-  gate_t     slot_gate;
+  cmp_t    cmp_q;
+  inc_t    inc_q;
+  inc_t    inc;
+  levels_t lock;
+  gate_t   slot_gate;
 
   assign lock      = desc_q[12].lock;
   assign slot_gate = gate_q[6];
 
-  // The run of frozen symbols saturates, so a zero max_len never ends a freeze
+  // The timer and the run of frozen symbols saturate, so a zero timeout or
+  // max_len never ends the state or the freeze.
   always_comb begin
-    inc.timer  = ctx_q[1].timer + 1'b1;
+    inc.timer  = (&ctx_q[1].timer) ? ctx_q[1].timer : ctx_q[1].timer + 1'b1;
     inc.div    = diverging(met_q[0].tap_energy, met_q[0].cma_cost) ? ctx_q[1].div + 1'b1 : '0;
     inc.frozen = '0;
     if (slot_gate.freeze) begin
@@ -219,7 +238,14 @@ module tqm_sup
   always_ff @(posedge clk) begin
     if (live_q[TCmp]) begin
       cmp_q <= '{
-          below: met_q[0].err_short < lock.acq_err,
+          handover:
+          met_q[0].fd_lock
+          && (
+          inc.timer >= AcqSettle
+          ) && (
+          17'(met_q[0].mer_db) + 17'(AcqMargin) >= 17'(lock.lock_mer)
+          ),
+          expired: met_q[0].sweep_expired,
           lock: met_q[0].mer_new && (met_q[0].mer_db >= lock.lock_mer),
           save: met_q[0].mer_new && (met_q[0].mer_db >= lock.save_mer),
           loss: (met_q[0].err_short > lock.loss_err) || slot_gate.loss,
@@ -237,7 +263,6 @@ module tqm_sup
   // ---------------------------------------------------------------------------
   next_t                  next;
   next_t                  next_q;
-  logic       [ BelowW:0] below_run;
   logic       [HoldW-1:0] hold;
   sup_state_e             state;
   logic                   active;
@@ -253,11 +278,19 @@ module tqm_sup
   always_comb begin
     next       = '0;
     next.state = state;
-    below_run  = '0;
 
     case (state)
       SUP_OFF: begin
         next.state = SUP_ACQUIRE;
+      end
+      SUP_ACQUIRE: begin
+        if (cmp_q.handover) begin
+          next.state = SUP_TRACK;
+        end else if (cmp_q.expired) begin
+          next.state = SUP_COLD;
+        end else begin
+          next.timer = inc_q.timer;
+        end
       end
       SUP_TRACK: begin
         if (cmp_q.lock) begin
@@ -289,14 +322,6 @@ module tqm_sup
       end
       default: begin
         next.state = SUP_ACQUIRE;
-        if (cmp_q.below) begin
-          below_run = (state == SUP_ACQUIRE) ? {1'b0, ctx_q[2].below} + 1'b1 : 9'd1;
-        end
-        if (below_run == AcqRun) begin
-          next.state = SUP_TRACK;
-        end else begin
-          next.below = below_run[BelowW-1:0];
-        end
       end
     endcase
 
@@ -305,6 +330,7 @@ module tqm_sup
       next.div = inc_q.div;
       if (inc_q.div == DivRun) begin
         next.state      = SUP_COLD;
+        next.timer      = '0;
         next.div        = '0;
         next.save       = 1'b0;
         next.ev_diverge = 1'b1;
@@ -330,6 +356,10 @@ module tqm_sup
     end else if (hold != '0) begin
       next.hold = hold - 1'b1;
     end
+
+    // A state change clears the timer, so the modes see the count of the
+    // channel's next symbol.
+    next.mode = state_mode(next.state, next.timer, next.hold != '0, next.reseed);
   end
 
   always_ff @(posedge clk) begin
@@ -372,12 +402,16 @@ module tqm_sup
   logic                 enabled;
   sup_state_e           state_final;
   logic                 stay;
+  timer_t               timer_final;
+  mode_t                mode_off;
 
   assign write       = live_q[TSupWr];
   assign ch          = desc_q[13].ch;
   assign enabled     = csr.enable[ch];
   assign state_final = enabled ? next_q.state : SUP_OFF;
   assign stay        = enabled && (next_q.state == desc_q[13].state);
+  assign timer_final = stay ? next_q.timer : '0;
+  assign mode_off    = state_mode(SUP_OFF, '0, next_q.hold != '0, next_q.reseed);
 
   // ---------------------------------------------------------------------------
   // Mode flops
@@ -392,7 +426,7 @@ module tqm_sup
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int unsigned c = 0; c < NumCh; c++) begin
-        mode_q[c] <= state_mode(SUP_OFF, 1'b0, 1'b0);
+        mode_q[c] <= state_mode(SUP_OFF, '0, 1'b0, 1'b0);
       end
       save_q    <= '0;
       restore_q <= '0;
@@ -400,12 +434,12 @@ module tqm_sup
     end else begin
       for (int unsigned c = 0; c < NumCh; c++) begin
         if (mode.restart[c]) begin
-          mode_q[c]    <= state_mode(SUP_ACQUIRE, 1'b0, 1'b0);
+          mode_q[c]    <= state_mode(SUP_ACQUIRE, '0, 1'b0, 1'b0);
           save_q[c]    <= 1'b0;
           restore_q[c] <= 1'b0;
           first_q[c]   <= 1'b0;
         end else if (write && (ch == ChW'(c))) begin
-          mode_q[c]    <= state_mode(state_final, next_q.hold != '0, next_q.reseed);
+          mode_q[c]    <= enabled ? next_q.mode : mode_off;
           save_q[c]    <= enabled && next_q.save;
           restore_q[c] <= enabled && next_q.restore;
           first_q[c]   <= enabled && next_q.first;
@@ -447,8 +481,7 @@ module tqm_sup
 
   always_comb begin
     wr_ctx = '{
-        below: stay ? next_q.below : '0,
-        timer: stay ? next_q.timer : '0,
+        timer: timer_final,
         hold: next_q.hold,
         div: enabled ? next_q.div : '0,
         frozen: next_q.frozen

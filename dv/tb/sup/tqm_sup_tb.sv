@@ -11,7 +11,7 @@ module tqm_sup_tb;
   // Run length and stimulus settings
   // ---------------------------------------------------------------------------
   localparam int Channels = 14;  // one slot every 4 cycles, 56 apart
-  localparam int RunSlots = 240000;
+  localparam int RunSlots = 480000;
   localparam int Ring = 64;
   localparam int MerPeriod = 32;  // symbols per MER window
   localparam int Hangover = 6;
@@ -21,15 +21,21 @@ module tqm_sup_tb;
   localparam int LockMer = 3840;
   localparam int SaveMer = 4352;
   localparam int LossErr = 2584;
-  localparam int AcqErr = 3254;
 
-  // Divergence rule and WARM settling
+  // Divergence rule
   localparam int RefDivRun = 256;
   localparam int RefTapHigh = 16384;
   localparam int RefTapLow = 256;
   localparam int RefCostHigh = 16384;
-  localparam int RefSettle = 1024;
-  localparam int RefAcqRun = 256;
+
+  // Hand-over, step and WARM counts
+  localparam int RefAcqSettle = 2048;
+  localparam int RefAcqMargin = 768;  // 3 dB in Q8.8
+  localparam int RefAcqFine = 4096;
+  localparam int RefTrackDfe = 2000;
+  localparam int RefTrackFine = 3000;
+  localparam int RefWarmHold = 512;
+  localparam int RefSettle = 1536;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and interfaces
@@ -66,6 +72,7 @@ module tqm_sup_tb;
   // ---------------------------------------------------------------------------
   typedef enum int {
     GoalPass,     // leave towards the next state up
+    GoalExpire,   // sweep dwell expiry in ACQUIRE
     GoalDiverge,
     GoalTimeout,
     GoalBand,     // lock window with band_ok low
@@ -75,7 +82,6 @@ module tqm_sup_tb;
 
   // Counters of the reference, one set per channel
   typedef struct {
-    int below;
     int timer;
     int hold;
     int div;
@@ -95,6 +101,8 @@ module tqm_sup_tb;
     int          mer_db;
     bit          mer_new;
     int          err_short;
+    bit          fd_lock;
+    bit          expired;
     int          cma_cost;
     int          tap_energy;
     bit          phase_jump;
@@ -160,9 +168,9 @@ module tqm_sup_tb;
     bit         freeze_end;
     sup_state_e s;
 
-    c = r.init ? '{0, 0, 0, 0, 0} : counts[r.ch];
+    c = r.init ? '{0, 0, 0, 0} : counts[r.ch];
     s = r.state;
-    n = '{0, 0, 0, 0, 0};
+    n = '{0, 0, 0, 0};
     lock_window = r.mer_new && r.mer_db >= LockMer;
     r.next = s;
     r.save = 0;
@@ -170,8 +178,10 @@ module tqm_sup_tb;
     if (s == SUP_OFF) r.next = SUP_ACQUIRE;
     else if (s == SUP_COLD) r.next = SUP_ACQUIRE;
     else if (s == SUP_ACQUIRE) begin
-      n.below = (r.err_short < AcqErr) ? c.below + 1 : 0;
-      if (n.below == RefAcqRun) r.next = SUP_TRACK;
+      n.timer = c.timer + 1;
+      if (r.fd_lock && n.timer >= RefAcqSettle && r.mer_db >= LockMer - RefAcqMargin)
+        r.next = SUP_TRACK;
+      else if (r.expired) r.next = SUP_COLD;
     end else if (s == SUP_TRACK) begin
       n.timer = c.timer + 1;
       if (lock_window) r.next = r.band_ok ? SUP_LOCKED : SUP_COLD;
@@ -214,12 +224,8 @@ module tqm_sup_tb;
       r.save = 0;
       n.div  = 0;
     end
-    if (r.next != s) begin
-      n.below = 0;
-      n.timer = 0;
-    end
+    if (r.next != s) n.timer = 0;
     if (s == SUP_LOCKED || s == SUP_OFF || s == SUP_COLD) n.timer = 0;
-    if (s != SUP_ACQUIRE) n.below = 0;
 
     r.ev_lock      = r.next == SUP_LOCKED && s != SUP_LOCKED;
     r.ev_lock_loss = s == SUP_LOCKED && r.next != SUP_LOCKED && en;
@@ -231,16 +237,23 @@ module tqm_sup_tb;
     r.count        = n;
   endfunction
 
-  function automatic mode_t modes_of(sup_state_e s, bit freeze, bit reseed);
+  // The timer is the count that the symbol reads from its context
+  function automatic mode_t modes_of(sup_state_e s, int timer, bit freeze, bit reseed);
     mode_t m;
-    m.state      = s;
-    m.freeze     = freeze;
-    m.reseed     = reseed;
+    bit    warm_hold;
+    warm_hold = s == SUP_WARM && timer < RefWarmHold;
+    m.state = s;
+    m.freeze = freeze;
+    m.reseed = reseed;
     m.sweep_next = (s == SUP_COLD);
     m.sweep_skip = 1'b0;
-    m.eq_mode    = (s == SUP_ACQUIRE) ? EQ_CMA : lms_state(s) ? EQ_LMS : EQ_HOLD;
-    m.dfe_on     = lms_state(s);
-    m.car_mode   = (s == SUP_ACQUIRE) ? CAR_FD : lms_state(s) ? CAR_DD : CAR_HOLD;
+    m.eq_mode = (s == SUP_ACQUIRE) ? EQ_CMA : (lms_state(s) && !warm_hold) ? EQ_LMS : EQ_HOLD;
+    m.dfe_on = (s == SUP_TRACK) ? timer >= RefTrackDfe : lms_state(s);
+    m.car_mode = (s == SUP_ACQUIRE || warm_hold) ? CAR_FD : lms_state(s) ? CAR_DD : CAR_HOLD;
+    m.fine        = (s == SUP_ACQUIRE) ? timer >= RefAcqFine :
+                    (s == SUP_TRACK) ? timer >= RefTrackFine :
+                    (s == SUP_LOCKED || s == SUP_WARM);
+    m.lock_preset = (s == SUP_LOCKED || s == SUP_WARM);
     return m;
   endfunction
 
@@ -255,11 +268,11 @@ module tqm_sup_tb;
   function automatic goal_e pick_goal(sup_state_e s);
     int roll = $urandom_range(0, 99);
     case (s)
-      SUP_ACQUIRE: return (roll < 80) ? GoalPass : GoalDiverge;
+      SUP_ACQUIRE: return (roll < 85) ? GoalPass : (roll < 95) ? GoalExpire : GoalDiverge;
       SUP_TRACK, SUP_WARM: begin
-        if (roll < 45) return GoalPass;
-        if (roll < 75) return GoalBand;
-        if (roll < 85) return GoalTimeout;
+        if (roll < 55) return GoalPass;
+        if (roll < 78) return GoalBand;
+        if (roll < 88) return GoalTimeout;
         return GoalDiverge;
       end
       SUP_LOCKED: begin
@@ -279,16 +292,30 @@ module tqm_sup_tb;
     late         = linger[ch] <= 0;
     r.mer_new    = (seq[ch] % MerPeriod) == MerPeriod - 1;
     r.mer_db     = LockMer - 1 - $urandom_range(0, 400);
-    r.err_short  = AcqErr + 1 + $urandom_range(0, 1000);
+    r.err_short  = $urandom_range(0, 4000);
+    r.fd_lock    = $urandom_range(0, 1);
+    r.expired    = $urandom_range(0, 99) == 0;
     r.tap_energy = 3300 + $urandom_range(0, 2800);
     r.cma_cost   = $urandom_range(0, 6000);
     r.band_ok    = 1;
     r.gate.loss  = 0;
 
     case (r.state)
+      // Before its goal a channel misses one of the three hand-over terms,
+      // after it the MER window and the detector lock lie on both sides.
       SUP_ACQUIRE: begin
-        if (g == GoalPass && $urandom_range(0, 1999) != 0)
-          r.err_short = $urandom_range(0, AcqErr - 1);
+        r.expired = 1'b0;
+        r.mer_db  = LockMer - RefAcqMargin - 1 - $urandom_range(0, 400);
+        if ($urandom_range(0, 1) == 0) begin
+          r.fd_lock = 1'b0;
+          r.mer_db  = LockMer - RefAcqMargin + $urandom_range(0, 2000);
+        end
+        if (late && g == GoalPass) begin
+          r.fd_lock = $urandom_range(0, 3) != 0;
+          r.mer_db  = LockMer - RefAcqMargin - 1 + $urandom_range(0, 3) * $urandom_range(0, 600);
+          r.expired = counts[ch].timer + 1 >= RefAcqSettle && $urandom_range(0, 7) == 0;
+        end
+        if (late && g == GoalExpire) r.expired = $urandom_range(0, 3) != 0;
       end
       SUP_TRACK, SUP_WARM: begin
         if (late && (g == GoalPass || g == GoalBand)) r.mer_db = LockMer + $urandom_range(0, 2000);
@@ -358,7 +385,7 @@ module tqm_sup_tb;
     r.first = mode.first[ch];
     r.init  = !ctx_valid[ch] || m.state == SUP_COLD;
     if (m !== modes_of(
-            exp_state[ch], exp_freeze[ch], exp_reseed[ch]
+            exp_state[ch], counts[ch].timer, exp_freeze[ch], exp_reseed[ch]
         ) || mode.save[ch] !== exp_save[ch] || mode.restore[ch] !== exp_restore[ch] ||
             r.first !== exp_first[ch]) begin
       errors++;
@@ -376,8 +403,9 @@ module tqm_sup_tb;
 
     stimulus(r, m.reseed, m.freeze);
 
-    // a channel disabled in flight leaves to OFF at its write
-    en = !($urandom_range(0, 1999) == 0);
+    // A channel disabled in flight leaves to OFF at its write. It is rare in
+    // the states that need thousands of symbols to leave.
+    en = $urandom_range(0, (m.state inside {SUP_ACQUIRE, SUP_TRACK, SUP_WARM}) ? 39999 : 1999) != 0;
     if (!en) enable[ch] = 1'b0;
 
     reference(r, timeouts[ch], en);
@@ -392,7 +420,9 @@ module tqm_sup_tb;
 
     if (r.next != r.state) begin
       linger[ch] = $urandom_range(0, 4) == 0 ? 0 : $urandom_range(20, 400);
-      goal[ch]   = pick_goal(r.next);
+      // long stays reach the fine step in ACQUIRE and TRACK
+      if ($urandom_range(0, 3) == 0) linger[ch] = $urandom_range(3900, 4400);
+      goal[ch] = pick_goal(r.next);
     end else if (--linger[ch] < -400) begin
       // a goal that cannot be reached under this channel's timeout
       linger[ch] = $urandom_range(0, 700);
@@ -402,6 +432,14 @@ module tqm_sup_tb;
 
     count_hit($sformatf("%s to %s", r.state.name(), r.next.name()));
     if (r.ev_diverge) count_hit($sformatf("diverge in %s", r.state.name()));
+    if (r.state == SUP_ACQUIRE && r.next == SUP_TRACK && r.expired)
+      count_hit("hand-over ahead of expiry");
+    if (r.state == SUP_ACQUIRE && r.next == SUP_COLD && !r.ev_diverge) count_hit("dwell expiry");
+    if (m.state == SUP_ACQUIRE && m.fine) count_hit("fine CMA step");
+    if (m.state == SUP_TRACK && m.dfe_on && !m.fine) count_hit("DFE joins in TRACK");
+    if (m.state == SUP_TRACK && m.fine) count_hit("fine LMS step in TRACK");
+    if (m.state == SUP_WARM && m.eq_mode == EQ_HOLD) count_hit("WARM on held coefficients");
+    if (m.state == SUP_WARM && m.eq_mode == EQ_LMS) count_hit("WARM on LMS");
     if (r.next == SUP_COLD && !r.ev_diverge && r.mer_new && r.mer_db >= LockMer && !r.band_ok)
       count_hit($sformatf("band reject in %s", r.state.name()));
     if (r.reseed) count_hit("longest freeze");
@@ -435,13 +473,12 @@ module tqm_sup_tb;
           csr.ev_cold, csr.ev_diverge, csr.ev_impulse, csr.ev_phase_jump, r.ev_lock,
           r.ev_lock_loss, r.ev_warm, r.ev_cold, r.ev_diverge, r.ev_impulse, r.phase_jump);
     end
-    if (got.below !== BelowW'(r.count.below) || got.timer !== TimerW'(r.count.timer) ||
+    if (got.timer !== TimerW'(r.count.timer) ||
         got.hold !== HoldW'(r.count.hold) || got.div !== DivW'(r.count.div) ||
         got.frozen !== FrozenW'(r.count.frozen)) begin
       errors++;
-      $error("ch %0d %s: context %p, expected below %0d timer %0d hold %0d div %0d frozen %0d",
-             r.ch, r.state.name(), got, r.count.below, r.count.timer, r.count.hold, r.count.div,
-             r.count.frozen);
+      $error("ch %0d %s: context %p, expected timer %0d hold %0d div %0d frozen %0d", r.ch,
+             r.state.name(), got, r.count.timer, r.count.hold, r.count.div, r.count.frozen);
     end
   endtask
 
@@ -515,12 +552,12 @@ module tqm_sup_tb;
         next_ch = (next_ch + 1) % Channels;
         if (!enable[ch]) begin
           if ($urandom_range(0, 3) == 0) enable[ch] = 1'b1;
-        end else if ($urandom_range(0, 2999) == 0) begin
+        end else if ($urandom_range(0, 29999) == 0) begin
           // restart while out of flight, the next slot carries init
           restart[ch] <= 1'b1;
           ctx_valid[ch]   = 0;
           saved[ch]       = 0;
-          counts[ch]      = '{0, 0, 0, 0, 0};
+          counts[ch]      = '{0, 0, 0, 0};
           exp_state[ch]   = SUP_ACQUIRE;
           exp_freeze[ch]  = 0;
           exp_reseed[ch]  = 0;
@@ -550,7 +587,7 @@ module tqm_sup_tb;
         d.mode = mode.mode[r.ch];
         d.cfg.lock = '{
             loss_err: 16'(LossErr),
-            acq_err: 16'(AcqErr),
+            acq_err: 16'($urandom),
             save_mer: 16'(SaveMer),
             lock_mer: 16'(LockMer),
             track_timeout: 16'(timeouts[r.ch])
@@ -574,22 +611,23 @@ module tqm_sup_tb;
       slc.res   <= r.live ? r.res : slc_res_t'('x);
 
       r = rec_at(now - TMet);
-      met.valid      <= r.live;
-      met.mer_db     <= 16'(r.mer_db);
-      met.mer_new    <= r.mer_new;
-      met.err_short  <= 16'(r.err_short);
-      met.cma_cost   <= 16'(r.cma_cost);
-      met.tap_energy <= 16'(r.tap_energy);
-      met.coef_sat   <= r.coef_sat;
-      met.fd_lock    <= 1'b0;
-      met.phase_jump <= r.phase_jump;
-      met.phase_dir  <= r.phase_dir;
-      met.car_freq   <= r.car_freq;
-      met.tim_freq   <= r.tim_freq;
-      met.power      <= r.power;
-      met.band_ok    <= r.band_ok;
+      met.valid         <= r.live;
+      met.mer_db        <= 16'(r.mer_db);
+      met.mer_new       <= r.mer_new;
+      met.err_short     <= 16'(r.err_short);
+      met.cma_cost      <= 16'(r.cma_cost);
+      met.tap_energy    <= 16'(r.tap_energy);
+      met.coef_sat      <= r.coef_sat;
+      met.fd_lock       <= r.fd_lock;
+      met.sweep_expired <= r.expired;
+      met.phase_jump    <= r.phase_jump;
+      met.phase_dir     <= r.phase_dir;
+      met.car_freq      <= r.car_freq;
+      met.tim_freq      <= r.tim_freq;
+      met.power         <= r.power;
+      met.band_ok       <= r.band_ok;
 
-      cyc            <= now;
+      cyc               <= now;
     end
   end
 
@@ -600,7 +638,7 @@ module tqm_sup_tb;
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
-  localparam int NumRequired = 23;
+  localparam int NumRequired = 30;
 
   string required[NumRequired] = '{
       "SUP_OFF to SUP_ACQUIRE",
@@ -625,7 +663,14 @@ module tqm_sup_tb;
       "save",
       "impulse",
       "freeze in SUP_LOCKED",
-      "restart"
+      "restart",
+      "hand-over ahead of expiry",
+      "dwell expiry",
+      "fine CMA step",
+      "DFE joins in TRACK",
+      "fine LMS step in TRACK",
+      "WARM on held coefficients",
+      "WARM on LMS"
   };
 
   initial begin
@@ -638,7 +683,7 @@ module tqm_sup_tb;
     saved   = '0;
     for (int ch = 0; ch < Channels; ch++) begin
       enable[ch]      = 1'b1;
-      counts[ch]      = '{0, 0, 0, 0, 0};
+      counts[ch]      = '{0, 0, 0, 0};
       goal[ch]        = GoalPass;
       linger[ch]      = 0;
       seq[ch]         = 0;
@@ -650,8 +695,9 @@ module tqm_sup_tb;
       exp_save[ch]    = 0;
       exp_restore[ch] = 0;
       exp_first[ch]   = 0;
-      // no timeout, a WARM timeout ahead of the settling, and two that allow a lock
-      timeouts[ch]    = (ch % 4 == 0) ? 0 : (ch % 4 == 1) ? 2 : 5 + ch % 2;
+      // no timeout, a WARM timeout ahead of the settling, and two beyond the
+      // fine step of TRACK
+      timeouts[ch]    = (ch % 4 == 0) ? 0 : (ch % 4 == 1) ? 2 : 14 + ch % 2;
     end
     foreach (recs[k]) recs[k].live = 0;
     slot.valid   = 1'b0;
