@@ -67,10 +67,17 @@ module tqm_eq
     desc_in.dfe_on   = slot.slot.mode.dfe_on;
     desc_in.main_tap = slot.slot.cfg.mode.main_tap;
     desc_in.qam      = slot.slot.cfg.mode.qam;
-    desc_in.mu_ffe   = slot.slot.cfg.adapt.mu_ffe_shift;
-    desc_in.mu_cma   = slot.slot.cfg.adapt.mu_cma_shift;
-    desc_in.mu_dfe   = slot.slot.cfg.adapt.mu_dfe_shift;
+    desc_in.mu_ffe   = step_shift(slot.slot.cfg.adapt.mu_ffe_shift, slot.slot.mode.fine);
+    desc_in.mu_cma   = step_shift(slot.slot.cfg.adapt.mu_cma_shift, slot.slot.mode.fine);
+    desc_in.mu_dfe   = step_shift(slot.slot.cfg.adapt.mu_dfe_shift, slot.slot.mode.fine);
   end
+
+  // The fine step adds 2 to the shift, held at the largest shift
+  function automatic logic [4:0] step_shift(input logic [4:0] shift, input logic fine);
+    logic [5:0] sum;
+    sum = {1'b0, shift} + {4'd0, fine, 1'b0};
+    return sum[5] ? 5'd31 : sum[4:0];
+  endfunction
 
   always_ff @(posedge clk) begin
     if (live[0]) desc[0] <= desc_in;
