@@ -202,7 +202,7 @@ Offset  Name          Fields                                       Reset
 0x08    RATE_RATIO    15:0 Rs/Fs, unsigned, 2^16 = 1               0x00004000
 0x0C    TIM_GAIN      4:0 KP_SHIFT, 12:8 KI_SHIFT,                 0x170B1008
                       20:16 KP_LOCK_SHIFT, 28:24 KI_LOCK_SHIFT
-0x10    CAR_GAIN      7:0 KP_MANT, 12:8 KP_SHIFT, 23:16 KI_MANT,   0x0BE00CA5
+0x10    CAR_GAIN      7:0 KP_MANT, 12:8 KP_SHIFT, 23:16 KI_MANT,   0x0CC80DDD
                       28:24 KI_SHIFT
 0x14    ADAPT         4:0 MU_CMA_SHIFT, 9:5 MU_FFE_SHIFT,          0x1F0919D0
                       14:10 MU_DFE_SHIFT, 19:16 AGC_SHIFT,

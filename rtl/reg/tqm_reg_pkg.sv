@@ -36,7 +36,7 @@ package tqm_reg_pkg;
   localparam logic [31:0] RstTimStep    = 32'h0200_0000;
   localparam logic [31:0] RstRateRatio  = 32'h0000_4000;
   localparam logic [31:0] RstTimGain    = 32'h170B_1008;
-  localparam logic [31:0] RstCarGain    = 32'h0BE0_0CA5;
+  localparam logic [31:0] RstCarGain    = 32'h0CC8_0DDD;
   localparam logic [31:0] RstCarLock    = 32'h09DD_0BA3;
   localparam logic [31:0] RstAdapt      = 32'h1F09_19D0;
   localparam logic [31:0] RstLockMer    = 32'h1D00_1B00;
