@@ -17,10 +17,9 @@ divergence, impulse freeze, band-edge check), which use these blocks.
 
 The three blocks are built into the carrier unit, which the carrier chapter
 describes, and are tested on their own (``dv/tb/rcv``) and inside the carrier
-unit (``dv/tb/car``). The sequencer of the current build implements only OFF,
-ACQUIRE, TRACK and LOCKED. The sequencer rules of this chapter are therefore
-the specification of work that is not yet in the engine, and the tests that
-will cover it are listed as planned in the test plan.
+unit (``dv/tb/car``). The sequencer and the gain control implement the
+recovery rules of this chapter, and the sequencer rules are tested on their
+own (``dv/tb/sup``).
 
 The operators of the Conventions section apply throughout. In addition,
 ``msb(x)`` is the position of the leading one of an unsigned x (bit 0 is
