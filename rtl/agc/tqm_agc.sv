@@ -300,8 +300,31 @@ module tqm_agc
     return (|value[BandInW-1:BandW]) ? '1 : value[BandW-1:0];
   endfunction
 
-  assign hi_power = resolve('{sum: edge_sq_q[0], carry: edge_sq_q[1]}, BandHalf);
-  assign lo_power = resolve('{sum: edge_sq_q[2], carry: edge_sq_q[3]}, BandHalf);
+  for (genvar side = 0; side < 2; side++) begin : g_band_sum
+    csa_t  band_pair;
+    word_t band_power;
+
+    tqm_csa #(
+        .Width(WordW),
+        .Terms(3)
+    ) u_band_csa (
+        .terms({edge_sq_q[2*side], edge_sq_q[2*side+1], BandHalf}),
+        .sum  (band_pair.sum),
+        .carry(band_pair.carry)
+    );
+
+    tqm_add_split #(
+        .Width(WordW)
+    ) u_band_add (
+        .a       (band_pair.sum),
+        .b       (band_pair.carry),
+        .carry_in(1'b0),
+        .sum     (band_power)
+    );
+  end
+
+  assign hi_power = g_band_sum[0].band_power;
+  assign lo_power = g_band_sum[1].band_power;
   assign hi_round = hi_power[WordW-1:BandShift];
   assign lo_round = lo_power[WordW-1:BandShift];
 
