@@ -7,26 +7,27 @@ module tqm_car_chk
   import tqm_rcv_pkg::*;
   import tqm_car_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic  [   PhaseW-1:0] phase_q,
-    input logic                  slot_valid,
-    input logic                  rd_valid,
-    input logic                  gate_valid,
-    input logic                  eq_valid,
-    input logic                  slc_valid,
-    input logic                  y_valid,
-    input cplx_t                 y_data,
-    input logic                  err_valid,
-    input cplx_t                 err_ffe,
-    input cplx_t                 err_dfe,
-    input logic                  wr_valid,
-    input logic  [  CarCtxW-1:0] wr_data,
-    input logic                  coarse_valid,
-    input logic  [PhaseAccW-1:0] coarse_freq,
-    input logic                  sweep_valid,
-    input logic                  fd_valid,
-    input logic                  jump_valid
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic       [   PhaseW-1:0] phase_q,
+    input logic                       slot_valid,
+    input logic                       rd_valid,
+    input logic                       gate_valid,
+    input logic                       eq_valid,
+    input logic                       slc_valid,
+    input logic                       y_valid,
+    input cplx_t                      y_data,
+    input logic                       err_valid,
+    input cplx_t                      err_ffe,
+    input cplx_t                      err_dfe,
+    input logic                       wr_valid,
+    input logic       [  CarCtxW-1:0] wr_data,
+    input sup_state_e                 wr_state,
+    input logic                       coarse_valid,
+    input logic       [PhaseAccW-1:0] coarse_freq,
+    input logic                       sweep_valid,
+    input logic                       fd_valid,
+    input logic                       jump_valid
 );
 
   localparam int unsigned TSweepDone = TCarRd + 1 + LSweep;
@@ -108,6 +109,14 @@ module tqm_car_chk
   a_coarse_known :
   assert property (coarse_valid |-> !$isunknown(coarse_freq));
 
+  // The slope lives only in LOCKED and WARM
+  car_ctx_t wr_ctx;
+
+  assign wr_ctx = car_ctx_t'(wr_data);
+
+  a_slope_cleared :
+  assert property (wr_valid && !(wr_state inside {SUP_LOCKED, SUP_WARM}) |-> wr_ctx.slope == '0);
+
 endmodule
 
 bind tqm_car tqm_car_chk u_car_chk (
@@ -126,6 +135,7 @@ bind tqm_car tqm_car_chk u_car_chk (
     .err_dfe     (err.dfe),
     .wr_valid    (seg.wr_valid),
     .wr_data     (seg.wr_data),
+    .wr_state    (stage_q[SWr].state),
     .coarse_valid(coarse.valid),
     .coarse_freq (coarse.freq),
     .sweep_valid (sweep_valid),

@@ -39,7 +39,9 @@ module tqm_car_sweep_chk
     input logic                        rst_n,
     input logic                        in_valid,
     input logic                        out_valid,
-    input logic signed [PhaseAccW-1:0] sweep_off
+    input logic signed [PhaseAccW-1:0] sweep_off,
+    input logic                        expired,
+    input sup_state_e                  sup_state
 );
 
   default clocking @(posedge clk);
@@ -49,7 +51,9 @@ module tqm_car_sweep_chk
   a_only :
   assert property (out_valid |-> $past(in_valid, LSweep));
   a_known :
-  assert property (out_valid |-> !$isunknown(sweep_off));
+  assert property (out_valid |-> !$isunknown({sweep_off, expired}));
+  a_expired_acquire :
+  assert property (out_valid && expired |-> $past(sup_state, LSweep) == SUP_ACQUIRE);
 
 endmodule
 
@@ -99,7 +103,9 @@ bind tqm_car_sweep tqm_car_sweep_chk u_sweep_chk (
     .rst_n    (rst_n),
     .in_valid (in_valid),
     .out_valid(out_valid),
-    .sweep_off(sweep_off)
+    .sweep_off(sweep_off),
+    .expired  (expired),
+    .sup_state(sup_state)
 );
 
 bind tqm_car_jump tqm_car_jump_chk u_jump_chk (

@@ -70,8 +70,8 @@ module tqm_car
     logic                        freeze;
     logic signed [FdTermW-1:0]   fd_term;
     logic signed [PhaseAccW-1:0] sweep_off;
+    logic                        expired;
     logic signed [FreqW-1:0]     base;
-    logic signed [FreqW-1:0]     bias;
     logic [PhaseAccW-1:0]        mix;
     logic                        init;
     logic                        save;
@@ -263,6 +263,7 @@ module tqm_car
   // ---------------------------------------------------------------------------
   logic signed [PhaseAccW-1:0] sweep_off;
   logic                        sweep_valid;
+  logic                        sweep_expired;
 
   tqm_car_sweep u_sweep (
       .clk       (clk),
@@ -275,35 +276,43 @@ module tqm_car
       .rate_ratio(stage_q[SLoad].rate_ratio),
       .restart   (mode.restart),
       .out_valid (sweep_valid),
-      .sweep_off (sweep_off)
+      .sweep_off (sweep_off),
+      .expired   (sweep_expired)
   );
 
   // ---------------------------------------------------------------------------
   // Integrator terms of the recovery paths
   // ---------------------------------------------------------------------------
+  logic signed [   FdErrW-1:0] fd_err;
+  logic                        aid;
+  logic                        third_order;
   logic signed [  FdTermW-1:0] fd_term;
   logic signed [    FreqW-1:0] base_term;
-  logic signed [    FreqW-1:0] bias_term;
   logic        [PhaseAccW-1:0] mix_round_q;
 
-  // fd_err of the previous symbol, as the freq field of the state read
+  // Frequency aid from the fd state read, in ACQUIRE below the coherence level
+  assign aid = stage_q[SFdTerm].state == SUP_ACQUIRE && stage_q[SFdTerm].mode == CAR_FD
+      && stage_q[SFdTerm].ctx.fd.coh < $signed(
+      fd_aid_level(stage_q[SFdTerm].qam)
+  );
+
   always_comb begin
-    if (stage_q[SFdTerm].ctx.fd.freq > FdErrMax) fd_term = FdTermW'(FdErrMax) <<< FdLoopShift;
-    else if (stage_q[SFdTerm].ctx.fd.freq < FdErrMin) fd_term = FdTermW'(FdErrMin) <<< FdLoopShift;
-    else fd_term = FdTermW'(stage_q[SFdTerm].ctx.fd.freq) <<< FdLoopShift;
+    if (stage_q[SFdTerm].ctx.fd.freq > FdErrMax) fd_err = FdErrW'(FdErrMax);
+    else if (stage_q[SFdTerm].ctx.fd.freq < FdErrMin) fd_err = FdErrW'(FdErrMin);
+    else fd_err = FdErrW'(stage_q[SFdTerm].ctx.fd.freq);
   end
 
-  // A frozen slot in CAR_DD coasts on the slope, and an active slot in CAR_FD
-  // adds the detector frequency.
+  assign fd_term = aid ? FdTermW'(fd_err) <<< (FdErrFrac - fd_aid_shift(stage_q[SFdTerm].qam)) : '0;
+
+  // LOCKED and WARM feed the slope back on a CAR_DD slot and coast on it when held
+  assign third_order = stage_q[SBase].state inside {SUP_LOCKED, SUP_WARM};
+
   always_comb begin
     base_term = '0;
-    bias_term = '0;
-    if (stage_q[SBase].mode == CAR_DD && stage_q[SBase].hold) begin
+    if (third_order && (stage_q[SBase].hold || stage_q[SBase].mode == CAR_DD)) begin
       base_term = FreqW'(stage_q[SBase].ctx.slope);
-    end
-    if (stage_q[SBase].mode == CAR_FD) begin
-      bias_term = FreqW'(stage_q[SBase].fd_term);
-      if (!stage_q[SBase].hold) base_term = FreqW'(stage_q[SBase].fd_term);
+    end else if (!stage_q[SBase].hold) begin
+      base_term = FreqW'(stage_q[SBase].fd_term);
     end
   end
 
@@ -329,14 +338,14 @@ module tqm_car
           freeze: 1'b0,
           fd_term: '0,
           sweep_off: '0,
+          expired: 1'b0,
           base: '0,
-          bias: '0,
           mix: '0,
           init: slot.slot.init,
           save: slot.slot.save,
           restore: slot.slot.restore,
           mode: slot.slot.mode.car_mode,
-          gain: slot.slot.cfg.car_gain,
+          gain: slot.slot.mode.lock_preset ? slot.slot.cfg.car_lock_gain : slot.slot.cfg.car_gain,
           offload_shift: slot.slot.cfg.adapt.offload_shift,
           rate_ratio: slot.slot.cfg.rate_ratio,
           qam: slot.slot.cfg.mode.qam,
@@ -349,7 +358,10 @@ module tqm_car
       // that holds their slot, so nothing else carries them.
       if (at_cycle(TLoad, phase_q)) stage_q[SLoad].ctx <= load_ctx;
       if (at_cycle(TFdTerm, phase_q)) stage_q[SFdTerm].fd_term <= fd_term;
-      if (sweep_valid) stage_q[SSweepOut].sweep_off <= sweep_off;
+      if (sweep_valid) begin
+        stage_q[SSweepOut].sweep_off <= sweep_off;
+        stage_q[SSweepOut].expired   <= sweep_expired;
+      end
       if (at_cycle(THold, phase_q)) begin
         stage_q[SHold].hold   <= hold;
         stage_q[SHold].freeze <= freeze_q;
@@ -358,10 +370,7 @@ module tqm_car
       if (at_cycle(TCoarseUp, phase_q)) begin
         stage_q[SCoarseUp].ctx.coarse <= stage_q[SCoarseUp].ctx.coarse + conv_q;
       end
-      if (at_cycle(TBase, phase_q)) begin
-        stage_q[SBase].base <= stage_q[SBase].ctx.integ + base_term;
-        stage_q[SBase].bias <= bias_term - FreqW'(stage_q[SBase].ctx.slope);
-      end
+      if (at_cycle(TBase, phase_q)) stage_q[SBase].base <= stage_q[SBase].ctx.integ + base_term;
       if (at_cycle(TMix, phase_q)) stage_q[SMix].mix <= mix_round_q + stage_q[SMix].sweep_off;
     end
   end
@@ -426,21 +435,23 @@ module tqm_car
   // ---------------------------------------------------------------------------
   // DCO slope
   // ---------------------------------------------------------------------------
-  localparam int unsigned SlopeSumW = FreqW + 1;
-  localparam int unsigned SlopeNextW = SlopeSumW - SlopeShift + 1;
+  localparam int unsigned SlopeStepW = FreqW - SlopeShift;
+  localparam int unsigned SlopeNextW = SlopeStepW + 1;
 
-  logic signed [ SlopeSumW-1:0] slope_sum_q;
+  logic signed [SlopeStepW-1:0] slope_step_q;
   logic signed [SlopeNextW-1:0] slope_next;
   logic signed [    SlopeW-1:0] slope_q;
+  logic                         slope_third;
 
-  assign slope_next = SlopeNextW'(stage_q[SWr].ctx.slope) + SlopeNextW'(slope_sum_q >>> SlopeShift);
+  assign slope_next  = SlopeNextW'(stage_q[SWr].ctx.slope) + SlopeNextW'(slope_step_q);
+  assign slope_third = stage_q[SWr].state inside {SUP_LOCKED, SUP_WARM};
 
   always_ff @(posedge clk) begin
-    if (at_cycle(TStep, phase_q)) begin
-      slope_sum_q <= SlopeSumW'(integ_term) + SlopeSumW'(stage_q[SWr].bias);
-    end
+    if (at_cycle(TStep, phase_q)) slope_step_q <= SlopeStepW'(integ_term >>> SlopeShift);
     if (at_cycle(TStep + 1, phase_q)) begin
-      if (stage_q[SWr].hold) slope_q <= stage_q[SWr].ctx.slope;
+      if (!slope_third) slope_q <= '0;
+      else if (stage_q[SWr].hold) slope_q <= stage_q[SWr].ctx.slope;
+      else if (stage_q[SWr].mode != CAR_DD) slope_q <= '0;
       else if (slope_next > SlopeNextW'(SlopeMax)) slope_q <= SlopeMax;
       else if (slope_next < SlopeNextW'(SlopeMin)) slope_q <= SlopeMin;
       else slope_q <= SlopeW'(slope_next);
@@ -525,15 +536,16 @@ module tqm_car
     end
   end
 
-  assign seg.wr_valid   = stage_q[SWr].valid && at_cycle(TCarWr, phase_q);
-  assign seg.wr_data    = write_ctx;
+  assign seg.wr_valid      = stage_q[SWr].valid && at_cycle(TCarWr, phase_q);
+  assign seg.wr_data       = write_ctx;
 
-  assign coarse.valid   = stage_q[SCoarse].valid && at_cycle(TCoarse, phase_q);
-  assign coarse.freq    = stage_q[SCoarse].mix;
+  assign coarse.valid      = stage_q[SCoarse].valid && at_cycle(TCoarse, phase_q);
+  assign coarse.freq       = stage_q[SCoarse].mix;
 
-  assign met.car_freq   = stage_q[SMet].ctx.integ;
-  assign met.fd_lock    = stage_q[SMet].ctx.fd.count == FdCountW'(FdLockRun);
-  assign met.phase_jump = stage_q[SMet].ctx.jump_seen;
-  assign met.phase_dir  = stage_q[SMet].ctx.jump_dir;
+  assign met.car_freq      = stage_q[SMet].ctx.integ;
+  assign met.fd_lock       = stage_q[SMet].ctx.fd.count == FdCountW'(FdLockRun);
+  assign met.sweep_expired = stage_q[SMet].expired;
+  assign met.phase_jump    = stage_q[SMet].ctx.jump_seen;
+  assign met.phase_dir     = stage_q[SMet].ctx.jump_dir;
 
 endmodule

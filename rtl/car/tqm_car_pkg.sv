@@ -28,12 +28,35 @@ package tqm_car_pkg;
   // ---------------------------------------------------------------------------
   // Recovery paths
   // ---------------------------------------------------------------------------
-  // The integrator takes fd_err 2^FdLoopShift per symbol, a 2^-6 share of the
-  // full correction, which damps the loop through the 16-symbol average.
-  localparam int unsigned FdLoopShift = 6;
-  localparam int unsigned FdTermW = tqm_rcv_pkg::FdErrW + FdLoopShift;
+  localparam int unsigned FdErrFrac = 16;  // fd_err, cycles per symbol at 2^-16
+  localparam int unsigned FdAidShiftMin = 10;
+  localparam int unsigned FdTermW = tqm_rcv_pkg::FdErrW + FdErrFrac - FdAidShiftMin;
+  localparam int unsigned FdAidLevel = 3;  // aid runs while C < 3 K_f
+  localparam int unsigned FdAidLevelW = tqm_rcv_pkg::FdCohW;
   localparam int unsigned SlopeW = 24;  // cycles per symbol per symbol 2^-32
   localparam int unsigned SlopeShift = 6;
+
+  // Aid shift a_f, the integrator takes fd_err 2^(16 - a_f)
+  function automatic int unsigned fd_aid_shift(input qam_e qam);
+    case (qam)
+      QAM16:   return 10;
+      QAM32:   return 12;
+      QAM64:   return 10;
+      QAM128:  return 14;
+      default: return 10;
+    endcase
+  endfunction
+
+  // Coherence level of the aid, a constant per constellation
+  function automatic logic [FdAidLevelW-1:0] fd_aid_level(input qam_e qam);
+    case (qam)
+      QAM16:   return FdAidLevelW'(FdAidLevel * tqm_rcv_pkg::fd_level(QAM16));
+      QAM32:   return FdAidLevelW'(FdAidLevel * tqm_rcv_pkg::fd_level(QAM32));
+      QAM64:   return FdAidLevelW'(FdAidLevel * tqm_rcv_pkg::fd_level(QAM64));
+      QAM128:  return FdAidLevelW'(FdAidLevel * tqm_rcv_pkg::fd_level(QAM128));
+      default: return FdAidLevelW'(FdAidLevel * tqm_rcv_pkg::fd_level(QAM256));
+    endcase
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Context segment
@@ -76,7 +99,7 @@ package tqm_car_pkg;
       QAM32:   return FdRadiusW'(30);
       QAM64:   return FdRadiusW'(86);
       QAM128:  return FdRadiusW'(158);
-      default: return FdRadiusW'(422);
+      default: return FdRadiusW'(282);
     endcase
   endfunction
 
@@ -86,7 +109,7 @@ package tqm_car_pkg;
       QAM32:   return FdGainW'(5);
       QAM64:   return FdGainW'(24);
       QAM128:  return FdGainW'(36);
-      default: return FdGainW'(181);
+      default: return FdGainW'(21);
     endcase
   endfunction
 

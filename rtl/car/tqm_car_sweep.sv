@@ -16,7 +16,8 @@ module tqm_car_sweep
     input  logic        [         15:0] rate_ratio,
     input  logic        [    NumCh-1:0] restart,
     output logic                        out_valid,
-    output logic signed [PhaseAccW-1:0] sweep_off
+    output logic signed [PhaseAccW-1:0] sweep_off,
+    output logic                        expired
 );
 
   localparam int unsigned CandW = SweepOffW + 1;
@@ -77,6 +78,7 @@ module tqm_car_sweep
   // ---------------------------------------------------------------------------
   sweep_entry_t                   entry2_q;
   logic                           advance2_q;
+  logic         [       LSweep:2] expired_q;
   logic signed  [      CandW-1:0] cand2_q;
   logic         [SweepCountW-1:0] dwell_limit;
 
@@ -84,8 +86,8 @@ module tqm_car_sweep
 
   always_ff @(posedge clk) begin
     entry2_q <= entry1_q;
-    advance2_q <= cold1_q || entry1_q.pass
-        || (acquire1_q && sweep_q[1].dwell != '0 && entry1_q.count >= dwell_limit);
+    advance2_q <= cold1_q || entry1_q.pass;
+    expired_q[2] <= acquire1_q && sweep_q[1].dwell != '0 && entry1_q.count >= dwell_limit;
     if (entry1_q.pos[0]) cand2_q <= -CandW'(entry1_q.offset);
     else cand2_q <= $signed({1'b0, sweep_q[1].step}) - CandW'(entry1_q.offset);
   end
@@ -137,6 +139,8 @@ module tqm_car_sweep
 
   always_ff @(posedge clk) offset3_q <= entry_wr.offset;
 
+  always_ff @(posedge clk) expired_q[LSweep:3] <= expired_q[LSweep-1:2];
+
   always_ff @(posedge clk) prod4_q <= offset3_q * $signed({1'b0, rate_q[3]});
 
   assign rounded = (prod4_q + OffProdW'(128)) >>> 8;
@@ -148,5 +152,6 @@ module tqm_car_sweep
   end
 
   assign out_valid = valid_q[LSweep];
+  assign expired   = expired_q[LSweep];
 
 endmodule

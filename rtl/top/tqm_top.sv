@@ -239,9 +239,6 @@ module tqm_top
       .met   (met_link.car)
   );
 
-  // The carrier unit leaves dwell expiry undriven, so it is tied low here
-  assign met_link.sweep_expired = 1'b0;
-
   // ---------------------------------------------------------------------------
   // Slicer
   // ---------------------------------------------------------------------------

@@ -137,7 +137,7 @@ module tqm_car_tb;
       1: return 30;
       2: return 86;
       3: return 158;
-      default: return 422;
+      default: return 282;
     endcase
   endfunction
 
@@ -147,7 +147,15 @@ module tqm_car_tb;
       1: return 5;
       2: return 24;
       3: return 36;
-      default: return 181;
+      default: return 21;
+    endcase
+  endfunction
+
+  function automatic int aid_shift(int qam);
+    case (qam)
+      1: return 12;
+      3: return 14;
+      default: return 10;
     endcase
   endfunction
 
@@ -168,11 +176,11 @@ module tqm_car_tb;
   // Presets of the chapter, kp_mant kp_shift ki_mant ki_shift by width and order
   int preset[3][5][4] = '{
       '{
-          '{234, 9, 212, 8},
-          '{234, 10, 212, 9},
-          '{223, 11, 202, 10},
-          '{229, 12, 207, 11},
-          '{221, 13, 200, 12}
+          '{175, 8, 238, 7},
+          '{175, 9, 238, 8},
+          '{167, 10, 226, 9},
+          '{171, 11, 232, 10},
+          '{165, 12, 224, 11}
       },
       '{
           '{173, 7, 235, 5},
@@ -189,7 +197,7 @@ module tqm_car_tb;
           '{188, 9, 159, 4}
       }
   };
-  real natural[3] = '{0.01, 0.03, 0.15};
+  real natural[3] = '{0.015, 0.03, 0.15};
 
   // ---------------------------------------------------------------------------
   // Channel model state
@@ -243,6 +251,7 @@ module tqm_car_tb;
     logic [31:0] car_freq;
     logic [23:0] coarse;
     logic        fd_lock;
+    logic        sweep_expired;
     logic        phase_jump;
     logic        phase_dir;
     car_ctx_t    wr;
@@ -254,10 +263,14 @@ module tqm_car_tb;
 
   // path coverage of the random run
   int cold_steps;
+  int expiries;
   int restores;
   int saves;
   int coasts;
   int fd_steps;
+  int aid_off;
+  int third_steps;
+  int lock_gains;
 
   function automatic mix_t mix_one(smp_t x, longint phase);
     longint c, s;
@@ -299,8 +312,9 @@ module tqm_car_tb;
     fd_model_t fd_next;
     jump_model_t jump_next;
     longint fd_err;
-    bit fd_lock, phase_jump, phase_dir, advanced;
-    bit hold;
+    bit fd_lock, phase_jump, phase_dir, advanced, expired;
+    bit hold, third, aid;
+    cfg_car_gain_t gain;
     int mode, qam, width, top, sym;
 
     r = '{default: '0};
@@ -346,16 +360,21 @@ module tqm_car_tb;
       end
       r.desc.cfg.mode.qam = qam_e'(qam);
       r.desc.mode.car_mode = sym < AcqSymbols ? CAR_FD : CAR_DD;
-      r.desc.mode.state = sym < AcqSymbols ? SUP_ACQUIRE : SUP_LOCKED;
+      // The narrow preset tracks in TRACK as a second-order loop, the wider
+      // ones in LOCKED with the slope.
+      r.desc.mode.state = sym < AcqSymbols ? SUP_ACQUIRE : width == 0 ? SUP_TRACK : SUP_LOCKED;
+      r.desc.mode.lock_preset = r.desc.mode.state == SUP_LOCKED;
+      // A dwell without a step reports expiry and keeps the offset at 0
       r.desc.cfg.sweep = '0;
-      r.desc.cfg.car_gain.kp_mant = 8'(preset[width][qam][0]);
-      r.desc.cfg.car_gain.kp_shift = 5'(preset[width][qam][1]);
-      r.desc.cfg.car_gain.ki_mant = 8'(preset[width][qam][2]);
-      r.desc.cfg.car_gain.ki_shift = 5'(preset[width][qam][3]);
-      if (sym < AcqSymbols) begin
-        r.desc.cfg.car_gain.kp_mant = '0;
-        r.desc.cfg.car_gain.ki_mant = '0;
-      end
+      r.desc.cfg.sweep.dwell = 16'd1;
+      r.desc.cfg.car_gain.kp_mant = 8'(preset[0][qam][0]);
+      r.desc.cfg.car_gain.kp_shift = 5'(preset[0][qam][1]);
+      r.desc.cfg.car_gain.ki_mant = 8'(preset[0][qam][2]);
+      r.desc.cfg.car_gain.ki_shift = 5'(preset[0][qam][3]);
+      r.desc.cfg.car_lock_gain.kp_mant = 8'(preset[width][qam][0]);
+      r.desc.cfg.car_lock_gain.kp_shift = 5'(preset[width][qam][1]);
+      r.desc.cfg.car_lock_gain.ki_mant = 8'(preset[width][qam][2]);
+      r.desc.cfg.car_lock_gain.ki_shift = 5'(preset[width][qam][3]);
       r.desc.cfg.adapt.offload_shift = ch >= 10 && !chirp[ch] ? 5'd10 : 5'd31;
       r.desc.cfg.rate_ratio = 16'h8000;
       r.freeze = chirp[ch] && sym >= FreezeAt && sym < FreezeAt + FreezeLen;
@@ -423,7 +442,9 @@ module tqm_car_tb;
     // sweep on the sequencer state of the slot
     begin
       longint last_offset = sweep_ref[ch].offset;
-      sweep_model(sweep_ref[ch], r.desc.mode.state, r.fd_lock, r.desc.cfg.sweep, advanced);
+      sweep_model(sweep_ref[ch], r.desc.mode.state, r.fd_lock, r.desc.cfg.sweep, advanced, expired);
+      r.sweep_expired = expired;
+      if (expired) expiries++;
       if (r.desc.mode.state == SUP_COLD && sweep_ref[ch].offset != last_offset) cold_steps++;
     end
     sweep_off = rsat(sweep_ref[ch].offset * longint'(r.desc.cfg.rate_ratio), 8, 24);
@@ -460,24 +481,31 @@ module tqm_car_tb;
     jump_model(jump_unpack(ctx.jump), pd, r.desc.init || mode != 2, r.freeze, jump_next, phase_jump,
                phase_dir);
 
+    // loop terms of the slot's state, with the detector state read
+    third = r.desc.mode.state inside {SUP_LOCKED, SUP_WARM};
+    aid = r.desc.mode.state == SUP_ACQUIRE && mode == 1 &&
+        longint'($signed(ctx.fd.coh)) < 3 * level_k[qam];
+    fd_term = aid ? sat(longint'($signed(ctx.fd.freq)), 16) <<< (16 - aid_shift(qam)) : 0;
+    gain = r.desc.mode.lock_preset ? r.desc.cfg.car_lock_gain : r.desc.cfg.car_gain;
+
     if (!r.desc.init && r.desc.restore) restores++;
     if (!r.desc.init && r.desc.save) saves++;
-    if (r.freeze && mode == 2 && slope0 != 0) coasts++;
-    if (!hold && mode == 1 && ctx.fd.freq != 0) fd_steps++;
+    if (hold && third && slope0 != 0) coasts++;
+    if (!hold && aid && fd_term != 0) fd_steps++;
+    if (!hold && !aid && r.desc.mode.state == SUP_ACQUIRE && mode == 1 && ctx.fd.freq != 0)
+      aid_off++;
+    if (!hold && third && mode == 2 && slope0 != 0) third_steps++;
+    if (!hold && r.desc.mode.lock_preset && pd != 0) lock_gains++;
 
-    // loop, with the detector frequency of the previous symbol and the slope
-    fd_term = mode == 1 ? sat(longint'($signed(ctx.fd.freq)), 16) * 64 : 0;
     if (hold) begin
-      integ2 = mode == 2 ? swrap(integ1 + slope0, 32) : integ1;
+      integ2 = third ? swrap(integ1 + slope0, 32) : integ1;
       prop   = 0;
-      slope1 = slope0;
+      slope1 = third ? slope0 : 0;
     end else begin
-      step =
-          rnd(256 * longint'(r.desc.cfg.car_gain.ki_mant) * pd, int'(r.desc.cfg.car_gain.ki_shift));
-      integ2 = swrap(integ1 + fd_term + step, 32);
-      prop =
-          rnd(256 * longint'(r.desc.cfg.car_gain.kp_mant) * pd, int'(r.desc.cfg.car_gain.kp_shift));
-      slope1 = sat(slope0 + ((step + fd_term - slope0) >>> 6), 24);
+      step   = swrap(rnd(256 * longint'(gain.ki_mant) * pd, int'(gain.ki_shift)), 32);
+      prop   = rnd(256 * longint'(gain.kp_mant) * pd, int'(gain.kp_shift));
+      integ2 = swrap(integ1 + step + fd_term + (third && mode == 2 ? slope0 : 0), 32);
+      slope1 = third && mode == 2 ? sat(slope0 + (step >>> 6), 24) : 0;
     end
     phi1 = wrap(phi0 + (integ2 >>> 8) + prop, 24);
 
@@ -626,10 +654,15 @@ module tqm_car_tb;
       fail("met.car_freq", n, met.car_freq, rec[n%Ring].car_freq);
     if (live(
             n
-        ) && {met.fd_lock, met.phase_jump, met.phase_dir} !==
-            {rec[n%Ring].fd_lock, rec[n%Ring].phase_jump, rec[n%Ring].phase_dir})
-      fail("met flags", n, {met.fd_lock, met.phase_jump, met.phase_dir}, {
-           rec[n%Ring].fd_lock, rec[n%Ring].phase_jump, rec[n%Ring].phase_dir});
+        ) && {met.fd_lock, met.sweep_expired, met.phase_jump, met.phase_dir} !==
+            {rec[n%Ring].fd_lock, rec[n%Ring].sweep_expired, rec[n%Ring].phase_jump,
+             rec[n%Ring].phase_dir})
+      fail("met flags", n, {met.fd_lock, met.sweep_expired, met.phase_jump, met.phase_dir}, {
+           rec[n%Ring].fd_lock,
+           rec[n%Ring].sweep_expired,
+           rec[n%Ring].phase_jump,
+           rec[n%Ring].phase_dir
+           });
     if (live(n) && n >= RandomSlots) begin
       int ch = n % NumCh;
       if (met.fd_lock === 1'b1 && lock_at[ch] < 0) lock_at[ch] = (n - RandomSlots) / NumCh;
@@ -662,19 +695,22 @@ module tqm_car_tb;
   // ---------------------------------------------------------------------------
   task automatic report_recovery();
     int jumps = 0;
-    $display("paths: %0d sweep steps on COLD, %0d restores, %0d saves, %0d coasts, %0d FD steps",
-             cold_steps, restores, saves, coasts, fd_steps);
-    if (cold_steps < 20 || restores < 20 || saves < 20 || coasts < 20 || fd_steps < 20) begin
+    $display("paths: %0d sweep steps on COLD, %0d expiries, %0d restores, %0d saves", cold_steps,
+             expiries, restores, saves);
+    $display("paths: %0d coasts, %0d aided, %0d unaided FD steps, %0d third-order, %0d lock gains",
+             coasts, fd_steps, aid_off, third_steps, lock_gains);
+    if (cold_steps < 20 || expiries < 20 || restores < 20 || saves < 20 || coasts < 20
+        || fd_steps < 20 || aid_off < 20 || third_steps < 20 || lock_gains < 20) begin
       errors++;
       $error("a recovery path was exercised fewer than 20 times");
     end
     for (int ch = 0; ch < NumCh; ch++) begin
       // The outer ring of 16-QAM holds only the corners, whose fourth powers
-      // coincide, so the detector pulls in without self-noise there. The other
-      // constellations are reported only.
+      // coincide, so the aid and the reduced loop pull in without self-noise.
+      // The other constellations are reported only.
       bit  clean = ch % 5 == 0;
       real miss = acq_total[ch] - start_freq[ch];
-      real limit = 0.5 * (start_freq[ch] > 0.0 ? start_freq[ch] : -start_freq[ch]);
+      real limit = 0.05 * (start_freq[ch] > 0.0 ? start_freq[ch] : -start_freq[ch]);
       $display("acquire ch %0d M-code %0d: offset %e, loop %e after %0d symbols, fd_lock at %0d",
                ch, ch % 5, start_freq[ch], acq_total[ch], AcqSymbols, lock_at[ch]);
       if (clean && lock_at[ch] < 0) begin
@@ -723,7 +759,7 @@ module tqm_car_tb;
       real miss = total - carrier_freq[ch];
       real limit = 0.02 * (carrier_freq[ch] > 0.0 ? carrier_freq[ch] : -carrier_freq[ch]);
       $display(
-          "track ch %0d M-code %0d wnT %0.2f: offset %e, fine %e, total %e, rms phase %0.4f rad",
+          "track ch %0d M-code %0d wnT %0.3f: offset %e, fine %e, total %e, rms phase %0.4f rad",
           ch, qam, natural[width], carrier_freq[ch], fine, total, rms);
       if (rms > 0.02) begin
         errors++;
@@ -783,6 +819,10 @@ module tqm_car_tb;
     saves = 0;
     coasts = 0;
     fd_steps = 0;
+    aid_off = 0;
+    third_steps = 0;
+    lock_gains = 0;
+    expiries = 0;
 
     rst_n = 1'b0;
     drive(-1);

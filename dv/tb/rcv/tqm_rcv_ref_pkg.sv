@@ -291,9 +291,9 @@ package tqm_rcv_ref_pkg;
     return m;
   endfunction
 
-  // Returns the offset in cycles per symbol after the update
+  // Leaves the offset in cycles per symbol after the update in m
   task automatic sweep_model(inout sweep_model_t m, input sup_state_e state, input bit lock,
-                             input cfg_sweep_t cfg, output bit advanced);
+                             input cfg_sweep_t cfg, output bit advanced, output bit expired);
     longint cand, next;
     bit advance;
     if (state == SUP_LOCKED) m.good = 1;
@@ -302,8 +302,8 @@ package tqm_rcv_ref_pkg;
       m.count = m.count + (lock ? 1 : 2);
       if (m.count > (longint'(1) <<< 22) - 1) m.count = (longint'(1) <<< 22) - 1;
     end
-    advance = state == SUP_COLD || m.pass
-        || (state == SUP_ACQUIRE && cfg.dwell != 0 && m.count >= 32 * longint'(cfg.dwell));
+    expired  = state == SUP_ACQUIRE && cfg.dwell != 0 && m.count >= 32 * longint'(cfg.dwell);
+    advance  = state == SUP_COLD || m.pass;
     advanced = advance;
     if (!advance) return;
     if (m.seen && !m.good) m.skip[m.pos] = 1;

@@ -58,6 +58,7 @@ module tqm_rcv_tb;
   logic        [    NumCh-1:0] sw_restart;
   logic                        sw_out_valid;
   logic signed [PhaseAccW-1:0] sw_off;
+  logic                        sw_expired;
 
   tqm_car_sweep u_sweep (
       .clk       (clk),
@@ -70,7 +71,8 @@ module tqm_rcv_tb;
       .rate_ratio(sw_rate),
       .restart   (sw_restart),
       .out_valid (sw_out_valid),
-      .sweep_off (sw_off)
+      .sweep_off (sw_off),
+      .expired   (sw_expired)
   );
 
   logic                    jp_in_valid;
@@ -243,7 +245,7 @@ module tqm_rcv_tb;
   // ---------------------------------------------------------------------------
   task automatic sweep_slot(input int ch, input sup_state_e state, input bit lock,
                             input cfg_sweep_t cfg, input logic [15:0] rate, output longint offset,
-                            output bit advanced);
+                            output bit advanced, output bit expired);
     longint want;
     sw_in_valid <= 1'b1;
     sw_ch <= ChW'(ch);
@@ -253,14 +255,22 @@ module tqm_rcv_tb;
     sw_rate <= rate;
     @(posedge clk);
     sw_in_valid <= 1'b0;
-    sweep_model(sweep_ref[ch], state, lock, cfg, advanced);
+    sweep_model(sweep_ref[ch], state, lock, cfg, advanced, expired);
     offset = sweep_ref[ch].offset;
     want   = rsat(sweep_ref[ch].offset * longint'(rate), 8, 24);
     repeat (LSweep) @(posedge clk);
     #0;
-    if (!sw_out_valid || longint'(sw_off) != want) begin
+    if (!sw_out_valid || longint'(sw_off) != want || sw_expired !== expired) begin
       errors++;
-      if (errors < 10) $error("sweep ch %0d: offset %0d, expected %0d", ch, sw_off, want);
+      if (errors < 10)
+        $error(
+            "sweep ch %0d: offset %0d expired %b, expected %0d %b",
+            ch,
+            sw_off,
+            sw_expired,
+            want,
+            expired
+        );
     end
     repeat (SlotCycles - LSweep + 4) @(posedge clk);
   endtask
@@ -272,28 +282,52 @@ module tqm_rcv_tb;
     sweep_ref[ch] = sweep_reset_model();
   endtask
 
+  // ACQUIRE slots until the dwell expires, then the COLD slot that advances
+  task automatic sweep_dwell(input bit lock, input cfg_sweep_t cfg, output int slots,
+                             output longint offset);
+    bit advanced, expired;
+    longint start;
+    start = sweep_ref[0].offset;
+    slots = 0;
+    do begin
+      sweep_slot(0, SUP_ACQUIRE, lock, cfg, 16'h4000, offset, advanced, expired);
+      slots++;
+      if (advanced || offset != start) begin
+        errors++;
+        $error("sweep: position left inside ACQUIRE after %0d symbols", slots);
+      end
+    end while (!expired && slots < 4096);
+    sweep_slot(0, SUP_ACQUIRE, lock, cfg, 16'h4000, offset, advanced, expired);
+    if (!expired || offset != start) begin
+      errors++;
+      $error("sweep: expiry not held in ACQUIRE");
+    end
+    sweep_slot(0, SUP_COLD, 1'b0, cfg, 16'h4000, offset, advanced, expired);
+    if (!advanced || expired) begin
+      errors++;
+      $error("sweep: COLD after expiry did not advance");
+    end
+  endtask
+
   task automatic sweep_test();
     cfg_sweep_t cfg;
     longint offset, order[$], expect_order[$];
-    bit advanced;
+    bit advanced, expired;
     int slots;
 
+    // Dwell 2 expires at D >= 64, which takes 32 symbols without fd_lock
+    // (D + 2 each) and 64 with it (D + 1 each).
     $display("sweep: order and dwell");
     cfg.step = 16'd100;
     cfg.range = 16'd250;
     cfg.dwell = 16'd2;
     expect_order = '{100, -100, 200, -200, 0, 100, -100, 200, -200, 0};
-    slots = 0;
     while (order.size() < expect_order.size()) begin
-      sweep_slot(0, SUP_ACQUIRE, 1'b0, cfg, 16'h4000, offset, advanced);
-      slots++;
-      if (advanced) begin
-        order.push_back(offset);
-        if (slots != 32) begin
-          errors++;
-          $error("sweep: advanced after %0d symbols without lock, expected 32", slots);
-        end
-        slots = 0;
+      sweep_dwell(1'b0, cfg, slots, offset);
+      order.push_back(offset);
+      if (slots != 32) begin
+        errors++;
+        $error("sweep: expired after %0d symbols without lock, expected 32", slots);
       end
     end
     if (order != expect_order) begin
@@ -302,36 +336,52 @@ module tqm_rcv_tb;
     end
 
     $display("sweep: dwell with detector lock");
-    slots = 0;
-    do begin
-      sweep_slot(0, SUP_ACQUIRE, 1'b1, cfg, 16'h4000, offset, advanced);
-      slots++;
-    end while (!advanced);
+    sweep_dwell(1'b1, cfg, slots, offset);
     if (slots != 64 || offset != 100) begin
       errors++;
       $error("sweep: locked dwell %0d symbols to %0d", slots, offset);
     end
 
+    $display("sweep: no expiry with dwell 0 or outside ACQUIRE");
+    begin
+      cfg_sweep_t endless = cfg;
+      endless.dwell = '0;
+      repeat (80) begin
+        sweep_slot(0, SUP_ACQUIRE, 1'b0, endless, 16'h4000, offset, advanced, expired);
+        if (expired || advanced) begin
+          errors++;
+          $error("sweep: expiry with dwell 0");
+        end
+      end
+      repeat (40) begin
+        sweep_slot(0, SUP_TRACK, 1'b0, cfg, 16'h4000, offset, advanced, expired);
+        if (expired || advanced) begin
+          errors++;
+          $error("sweep: expiry outside ACQUIRE");
+        end
+      end
+    end
+
     $display("sweep: skip after a failed lock");
     // Position 0 saw fd_lock during the locked dwell, and +100 sees it now and goes
     // cold without LOCKED, so both are passed over in the next pass.
-    sweep_slot(0, SUP_ACQUIRE, 1'b1, cfg, 16'h4000, offset, advanced);
-    sweep_slot(0, SUP_TRACK, 1'b0, cfg, 16'h4000, offset, advanced);
-    sweep_slot(0, SUP_COLD, 1'b0, cfg, 16'h4000, offset, advanced);
+    sweep_slot(0, SUP_ACQUIRE, 1'b1, cfg, 16'h4000, offset, advanced, expired);
+    sweep_slot(0, SUP_TRACK, 1'b0, cfg, 16'h4000, offset, advanced, expired);
+    sweep_slot(0, SUP_COLD, 1'b0, cfg, 16'h4000, offset, advanced, expired);
     if (offset != -100) begin
       errors++;
       $error("sweep: cold advance to %0d", offset);
     end
     // Position -100 reaches LOCKED, then goes cold: kept.
-    sweep_slot(0, SUP_ACQUIRE, 1'b1, cfg, 16'h4000, offset, advanced);
-    sweep_slot(0, SUP_LOCKED, 1'b0, cfg, 16'h4000, offset, advanced);
-    sweep_slot(0, SUP_COLD, 1'b0, cfg, 16'h4000, offset, advanced);
+    sweep_slot(0, SUP_ACQUIRE, 1'b1, cfg, 16'h4000, offset, advanced, expired);
+    sweep_slot(0, SUP_LOCKED, 1'b0, cfg, 16'h4000, offset, advanced, expired);
+    sweep_slot(0, SUP_COLD, 1'b0, cfg, 16'h4000, offset, advanced, expired);
     order = {};
     repeat (5) begin
-      sweep_slot(0, SUP_COLD, 1'b0, cfg, 16'h4000, offset, advanced);
+      sweep_slot(0, SUP_COLD, 1'b0, cfg, 16'h4000, offset, advanced, expired);
       order.push_back(offset);
       while (sweep_ref[0].pass) begin
-        sweep_slot(0, SUP_ACQUIRE, 1'b0, cfg, 16'h4000, offset, advanced);
+        sweep_slot(0, SUP_ACQUIRE, 1'b0, cfg, 16'h4000, offset, advanced, expired);
         order.push_back(offset);
       end
     end
@@ -343,7 +393,7 @@ module tqm_rcv_tb;
 
     $display("sweep: restart and random use");
     sweep_restart(0);
-    sweep_slot(0, SUP_WARM, 1'b0, cfg, 16'h4000, offset, advanced);
+    sweep_slot(0, SUP_WARM, 1'b0, cfg, 16'h4000, offset, advanced, expired);
     if (offset != 0) begin
       errors++;
       $error("sweep: restart left offset %0d", offset);
@@ -356,7 +406,7 @@ module tqm_rcv_tb;
       cfg.dwell = 16'($urandom_range(0, 3));
       if ($urandom_range(0, 99) == 0) sweep_restart(ch);
       sweep_slot(ch, state, 1'($urandom_range(0, 1)), cfg, 16'($urandom_range(0, 65535)), offset,
-                 advanced);
+                 advanced, expired);
     end
   endtask
 
