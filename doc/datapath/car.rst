@@ -5,9 +5,10 @@ The carrier offset is removed in two places. The coarse mixer rotates every
 input sample on the read side of the sample buffer, by a phase that it derives
 from the channel's read base, so a channel's mixed samples never depend on the
 scheduling of other channels. The fine derotator rotates the FFE output of
-every symbol by the phase of a per-channel DCO, which a second-order
-phase-locked loop steers. The loop integrator is slowly moved into the coarse
-frequency (the offload), so that the FFE sees a carrier that is nearly at rest.
+every symbol by the phase of a per-channel DCO, which a phase-locked loop of
+second or third order steers. The loop integrator is slowly moved into the
+coarse frequency (the offload), so that the FFE sees a carrier that is nearly
+at rest.
 
 Both rotations, and the rotation of the slicer error back into the FFE domain,
 use the same sine and cosine table. Phases are unsigned 24-bit words in cycles
@@ -249,39 +250,56 @@ K_d within 0.4 % at the other constellations.
 Loop Filter and DCO
 ~~~~~~~~~~~~~~~~~~~
 
-The loop is proportional plus integral. With the gain fields of
-``cfg.car_gain``, when hold is low:
+The loop is proportional plus integral. Its gain fields are taken from
+``cfg.car_lock_gain`` when ``slot.mode.lock_preset`` is set and from
+``cfg.car_gain`` otherwise. When hold is low:
 
-  u = swrap(rnd(256 ki_mant pd, ki_shift), 32)
-
-  I2 = swrap(I1 + u + f, 32)
+  k = swrap(rnd(256 ki_mant pd, ki_shift), 32)
 
   P = rnd(256 kp_mant pd, kp_shift)
 
-  S' = sat(S + asr(u + f - S, 6), 24)
+  I2 = swrap(I1 + k + f + s, 32)
 
-where f = 2^6 sat(F, 16) in CAR_FD, with F the ``freq`` field of the ``fd``
-state read at TCarRd, and f = 0 in every other mode. The frequency detector
-thus moves the integrator by 2^-10 of the measured offset per symbol, a time
-constant of about 1,024 symbols. S is the DCO slope of the recovery chapter,
-and u + f is the loop increment I2 - I1 of the symbol.
-
-When hold is high, P = 0 and S' = S, and the integrator coasts on the slope
-in CAR_DD:
-
-  I2 = swrap(I1 + S, 32) in CAR_DD,   I2 = I1 otherwise
-
-The DCO phase of the channel's next symbol is
+and when hold is high, P = 0 and I2 = swrap(I1 + s, 32). The aid term f and
+the slope term s are given below. The DCO phase of the channel's next symbol
+is
 
   phi1 = wrap(phi0 + asr(I2, 8) + P, 24)
 
 so a held loop keeps turning at its frequency from before the hold, moved on
-by the slope in CAR_DD.
+by the slope in LOCKED and WARM.
 
-The current build follows the rules of this section. The frequency aid and
-the third-order slope of the recovery chapter (Frequency Aid and DCO Slope)
-are not built yet, and neither are the 256-QAM constants R_q = 282 and
-g_q = 21 of the table above, for which the build keeps 422 and 181.
+The frequency aid moves the integrator by the detector output while the
+detector has not yet settled. With F and C the ``freq`` and ``coh`` fields of
+the ``fd`` state read at TCarRd,
+
+  f = sat(F, 16) 2^(16 - a_f)
+
+on a slot with hold low, ``car_mode`` CAR_FD, ``slot.mode.state`` ACQUIRE and
+C < 3 K_f, and f = 0 on every other slot. K_f is the lock threshold of the
+frequency detector in the recovery chapter. The following table gives the aid
+shift a_f, and codes 5 to 7 use the value of code 4.
+
+=========  ====  =====
+Code       M     a_f
+=========  ====  =====
+0          16    10
+1          32    12
+2          64    10
+3          128   14
+4          256   10
+=========  ====  =====
+
+The loop is of third order in LOCKED and WARM, through the DCO slope S of the
+segment. The slot's state is taken from ``slot.mode.state``, and the slope
+term and the next slope S' follow the rules below:
+
+- LOCKED or WARM, hold low, CAR_DD: s = S and S' = sat(S + asr(k, 6), 24),
+- LOCKED or WARM, hold high: s = S and S' = S,
+- every other slot: s = 0 and S' = 0.
+
+A WARM slot in CAR_FD with hold low therefore clears the slope, and the
+offload never enters it.
 
 Error Rotation
 ~~~~~~~~~~~~~~
@@ -312,10 +330,14 @@ The outputs to the other units are the following:
 - ``met.car_freq`` = I1, the integrator after the offload and before the loop
   update, as a 32-bit two's complement word at TMet,
 - ``met.fd_lock`` = fd_lock0, and ``met.phase_jump`` and ``met.phase_dir``
-  equal ``jump_seen`` and ``jump_dir`` of the segment read, at TMet.
+  equal ``jump_seen`` and ``jump_dir`` of the segment read, at TMet,
+- ``met.sweep_expired`` = ``expired`` of the sweep control for the slot, at
+  TMet.
 
-The three flags therefore describe the channel's previous symbol, one symbol
-later than the detectors raise them.
+``met.fd_lock``, ``met.phase_jump`` and ``met.phase_dir`` therefore describe
+the channel's previous symbol, one symbol later than the detectors raise them.
+``met.sweep_expired`` describes the slot itself, because the sweep control
+finishes at TCarRd + 6.
 
 Loop Presets
 ~~~~~~~~~~~~
