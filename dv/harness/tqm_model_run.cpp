@@ -31,6 +31,7 @@ struct Options {
     int mu_add = 0;                 // added to MU_FFE_SHIFT and MU_DFE_SHIFT
     int car_preset = 0;             // 0 for w_n T = 0.01, 1 for 0.03, 2 for 0.15
     int offload_shift = -1;
+    bool sweep = false;             // default sweep in place of the harness's off
     std::vector<std::pair<int, uint32_t>> overrides;
 };
 
@@ -62,6 +63,7 @@ static Options parse(int argc, char **argv)
         else if (arg == "--mu-add")        options.mu_add = std::stoi(value);
         else if (arg == "--car-preset")    options.car_preset = std::stoi(value);
         else if (arg == "--offload-shift") options.offload_shift = std::stoi(value);
+        else if (arg == "--sweep")         options.sweep = std::stoi(value) != 0;
         else if (arg == "--set") {
             const size_t equals = value.find('=');
             if (equals == std::string::npos)
@@ -76,7 +78,7 @@ static Options parse(int argc, char **argv)
         throw std::runtime_error(
             "usage: model_run STIM_DIR [--settle N] [--samples N] [--channel C]... [--trace C]\n"
             "       [--tim-kp-add N] [--tim-ki-gap N] [--mu-add N] [--car-preset 0|1|2]\n"
-            "       [--offload-shift N] [--set WORD=VALUE]...");
+            "       [--offload-shift N] [--sweep 0|1] [--set WORD=VALUE]...");
     return options;
 }
 
@@ -102,8 +104,42 @@ static void adjust(ChannelConfig &config, const Options &options)
     const uint32_t *car = kCarPresets[options.car_preset][config.qam()];
     config.words[CFG_CAR_GAIN] = car[0] | (car[1] << 8) | (car[2] << 16) | (car[3] << 24);
 
+    if (options.sweep) {
+        config.words[CFG_SWEEP_RANGE] = rules::kSweepDefaultRange | (rules::kSweepDefaultStep << 16);
+        config.words[CFG_SWEEP_DWELL] = rules::kSweepDefaultDwell;
+    }
+
     for (const auto &word : options.overrides)
         config.words.at(word.first) = word.second;
+}
+
+// -----------------------------------------------------------------------------
+// Sequencer history
+// -----------------------------------------------------------------------------
+// State changes as STATE@SYMBOL, where SYMBOL is the first symbol issued in
+// the new state. Long histories keep their first and last changes.
+static std::string state_changes(const std::vector<ChannelStatus> &history)
+{
+    static const char *const names[8] = {"OFF", "ACQ", "TRK", "LCK", "WARM", "COLD", "S6", "S7"};
+    std::vector<std::string> changes = {"ACQ@0"};
+    uint32_t last = SUP_ACQUIRE;
+    for (size_t n = 0; n < history.size(); ++n) {
+        const uint32_t state = history[n].state & 7;
+        if (state != last)
+            changes.push_back(std::string(names[state]) + "@" + std::to_string(n + 1));
+        last = state;
+    }
+
+    const size_t keep = 8;
+    std::string text;
+    for (size_t k = 0; k < changes.size(); ++k) {
+        if (changes.size() > 2 * keep && k == keep) {
+            text += " ... (" + std::to_string(changes.size() - 2 * keep) + " more)";
+            k = changes.size() - keep;
+        }
+        text += " " + changes[k];
+    }
+    return text;
 }
 
 int main(int argc, char **argv)
@@ -166,6 +202,9 @@ int main(int argc, char **argv)
                    channel.index, channel.qam, channel.rs_hz, channel.fs_hz, beats.size(), locked_at,
                    status.locks, status.lock_loss, tim_settled, (int32_t)status.tim_freq, status.state & 7,
                    status.mer / 256.0, m.mer_soft_db, m.symbols, m.errors, m.ser(), m.lag, seconds);
+            printf("  ch %2d first_lock %ld warm %u cold %u diverge %u impulse %u jump %u states%s\n",
+                   channel.index, locked_at, status.warm, status.cold, status.diverge, status.impulse,
+                   status.phase_jump, state_changes(history).c_str());
         }
     } catch (const std::exception &error) {
         printf("ERROR %s\n", error.what());

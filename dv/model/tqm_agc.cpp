@@ -19,7 +19,13 @@ static int code_of(const Slot &slot)
     return code > 4 ? 4 : code;
 }
 
-Gate Agc::detect(const Slot &slot, const cplx &z_on)
+static int64_t band_average(int64_t average, const cplx &edge)
+{
+    const int64_t power = (int64_t)rnd_w(mag2(edge), rules::kBandInShift);
+    return usat(average + asr(power - average, rules::kBandAvgShift), rules::kBandWidth);
+}
+
+Gate Agc::detect(const Slot &slot, const cplx &z_mid, const cplx &z_on)
 {
     slot_ = &slot;
     if (slot.init) {
@@ -32,15 +38,24 @@ Gate Agc::detect(const Slot &slot, const cplx &z_on)
     const int64_t ps = ctx_.pshort + asr(p - ctx_.pshort, 2);
     const bool armed = ctx_.armed == 1024;
 
+    // A reseed slot raises no impulse and moves the long average to the short one.
     gate_ = Gate();
-    gate_.impulse = armed && (wide_t)ps > ((wide_t)ctx_.plong << imp);
+    gate_.impulse = armed && !slot.mode.reseed && (wide_t)ps > ((wide_t)ctx_.plong << imp);
     gate_.loss = armed && 16 * (wide_t)ps < (wide_t)ctx_.plong;
     gate_.freeze = slot.mode.freeze || gate_.impulse;
 
     ctx_.pshort = ps;
-    if (!gate_.freeze)
+    if (slot.mode.reseed)
+        ctx_.plong = ps;
+    else if (!gate_.freeze)
         ctx_.plong = ctx_.plong + asr(p - ctx_.plong, 8);
     ctx_.armed = std::min<int64_t>(ctx_.armed + 1, 1024);
+
+    // Band edges: z_on + j z_mid passes +Rs/2, z_on - j z_mid passes -Rs/2
+    if (!gate_.freeze) {
+        ctx_.bhi = band_average(ctx_.bhi, make_cplx(z_on.i - z_mid.q, z_on.q + z_mid.i));
+        ctx_.blo = band_average(ctx_.blo, make_cplx(z_on.i + z_mid.q, z_on.q - z_mid.i));
+    }
     return gate_;
 }
 

@@ -5,6 +5,7 @@
 
 #include <cstdint>
 
+#include "tqm_const.h"
 #include "tqm_ops.h"
 #include "tqm_slot.h"
 
@@ -15,6 +16,8 @@ struct AgcContext {
     int64_t pshort = 0;
     int64_t plong = 0;
     int64_t armed = 0;
+    int64_t bhi = 0;
+    int64_t blo = 0;
 };
 
 struct Gate {
@@ -23,17 +26,25 @@ struct Gate {
     bool loss = false;
 };
 
+inline bool band_ok_of(int64_t bhi, int64_t blo)
+{
+    const int64_t spread = bhi > blo ? bhi - blo : blo - bhi;
+    return rules::kBandRatio * spread <= bhi + blo;
+}
+
 class Agc {
 public:
     void reset() { ctx_ = AgcContext(); }
 
-    // Detector on the on-time interpolant; returns the slot's gate.
-    Gate detect(const Slot &slot, const cplx &z_on);
+    // Detector on the on-time interpolant and band-edge powers of the pair;
+    // returns the slot's gate.
+    Gate detect(const Slot &slot, const cplx &z_mid, const cplx &z_on);
 
     // Scaling of the matched-filter pair and the gain update
     void scale(const cplx &f_mid, const cplx &f_on, cplx &y_mid, cplx &y_on);
 
     int64_t power_report() const;
+    bool band_ok() const { return band_ok_of(ctx_.bhi, ctx_.blo); }
 
 private:
     AgcContext ctx_;

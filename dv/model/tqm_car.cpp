@@ -86,6 +86,10 @@ void Carrier::start(const Slot &slot, bool freeze)
         f0 = ctx_.coarse;
     }
     hold_ = freeze || (slot.mode.car_mode != CAR_FD && slot.mode.car_mode != CAR_DD);
+    freeze_ = freeze;
+
+    // Sweep step with the detector lock of the channel's previous symbol
+    sweep_off_ = sweep_.update(slot.mode.state, ctx_.fd.locked(), *slot.cfg);
 
     // Frequency offload
     const int shift = (int)field(slot.cfg->words[CFG_ADAPT], 28, 24);
@@ -108,8 +112,8 @@ static int64_t sign_of(int64_t x)
 }
 
 // Reduced-constellation radius and gain per constellation code
-static const int64_t kFdRadius[5] = {14, 30, 86, 158, 422};
-static const int64_t kFdGain[5] = {3, 5, 24, 36, 181};
+static const int64_t kReducedRadius[5] = {14, 30, 86, 158, 422};
+static const int64_t kReducedGain[5] = {3, 5, 24, 36, 181};
 
 void Carrier::update(const cplx &y, const cplx &a, const cplx &e)
 {
@@ -120,8 +124,8 @@ void Carrier::update(const cplx &y, const cplx &a, const cplx &e)
     if (slot.mode.car_mode == CAR_DD) {
         pd_ = rsat(y.q * a.i - y.i * a.q, 4, 16);
     } else if (slot.mode.car_mode == CAR_FD) {
-        if (mag2(y) > (wide_t)kFdRadius[code] << 18)
-            pd_ = rsat(kFdGain[code] * (y.q * sign_of(y.i) - y.i * sign_of(y.q)), 3, 16);
+        if (mag2(y) > ((wide_t)kReducedRadius[code] << 18))
+            pd_ = rsat(kReducedGain[code] * (y.q * sign_of(y.i) - y.i * sign_of(y.q)), 3, 16);
     }
 
     const uint32_t gain = slot.cfg->words[CFG_CAR_GAIN];
@@ -130,11 +134,25 @@ void Carrier::update(const cplx &y, const cplx &a, const cplx &e)
     const int64_t ki_mant = field(gain, 23, 16);
     const int ki_shift = (int)field(gain, 28, 24);
 
+    // Frequency detector, cleared outside CAR_FD
+    const bool fd_clear = slot.init || slot.mode.car_mode != CAR_FD;
+    fd_ = fd_update(ctx_.fd, y, code, fd_clear, freeze_);
+    const int64_t fd_term = asr(fd_.err * ((int64_t)1 << 16), rules::kFdLoopShift);
+
+    // Loop filter, and the slope that a held CAR_DD slot coasts on
     int64_t i2 = i1_, p = 0;
     if (!hold_) {
-        i2 = swrap(i1_ + rnd(256 * ki_mant * pd_, ki_shift), 32);
+        i2 = swrap(i1_ + rnd(256 * ki_mant * pd_, ki_shift) + fd_term, 32);
         p = rnd(256 * kp_mant * pd_, kp_shift);
+        const int64_t step = swrap(i2 - i1_, 32);
+        ctx_.slope = sat(ctx_.slope + asr(step - ctx_.slope, rules::kSlopeShift), rules::kSlopeWidth);
+    } else if (slot.mode.car_mode == CAR_DD) {
+        i2 = swrap(i1_ + ctx_.slope, 32);
     }
+
+    // Phase-jump detector on the raw error, cleared outside CAR_DD
+    const bool jump_clear = slot.init || slot.mode.car_mode != CAR_DD;
+    jump_ = jump_update(ctx_.jump, pd_, jump_clear, freeze_);
     const uint64_t phi1 = wrap((int64_t)phi0_ + asr(i2, 8) + p, 24);
 
     // Error rotation with the derotation angle

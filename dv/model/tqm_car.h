@@ -7,6 +7,7 @@
 #include <cstdint>
 
 #include "tqm_ops.h"
+#include "tqm_rcv.h"
 #include "tqm_slot.h"
 
 namespace tqm {
@@ -49,11 +50,17 @@ struct CarContext {
     int64_t coarse = 0;
     int64_t save_fine = 0;
     int64_t save_coarse = 0;
+    int64_t slope = 0;
+    FdState fd;
+    JumpState jump;
 };
 
 class Carrier {
 public:
     void reset() { ctx_ = CarContext(); }
+
+    // The sweep entry lives in flops that only a restart clears.
+    void restart() { sweep_.restart(); }
 
     // Symbol start and offload; freeze is the slot's gate.
     void start(const Slot &slot, bool freeze);
@@ -66,19 +73,28 @@ public:
 
     cplx err_ffe() const { return err_ffe_; }
     cplx err_dfe() const { return err_dfe_; }
-    // Mixer word: the 32-bit coarse frequency rounded to 24 bits
-    int64_t coarse_freq() const { return swrap(rnd(f1_, 8), 24); }
+    // Mixer word: the 32-bit coarse frequency rounded to 24 bits, plus the sweep
+    int64_t coarse_freq() const { return swrap(rnd(f1_, 8) + sweep_off_, 24); }
     int64_t car_freq() const { return i1_; }
+    bool fd_lock() const { return fd_.lock; }
+    bool phase_jump() const { return jump_.jump; }
+    bool phase_dir() const { return jump_.dir; }
+    const SweepEntry &sweep() const { return sweep_.entry(); }
 
 private:
     CarContext ctx_;
     const Slot *slot_ = nullptr;
     bool hold_ = false;
+    bool freeze_ = false;
     uint64_t phi0_ = 0;
     int64_t i1_ = 0;
     int64_t f1_ = 0;
     int64_t c_ = 0, s_ = 0;
     int64_t pd_ = 0;
+    int64_t sweep_off_ = 0;
+    FdOutput fd_;
+    JumpOutput jump_;
+    SweepControl sweep_;
     cplx err_ffe_, err_dfe_;
 };
 

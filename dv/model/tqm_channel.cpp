@@ -31,6 +31,7 @@ void Channel::restart(const ChannelConfig &config)
     // The mixer words live in flops outside the context store, and a restart
     // leaves them alone. The first slot carries init, which zeroes them.
     mixer_.reset();
+    car_.restart();
 }
 
 int Channel::init_need() const
@@ -87,7 +88,7 @@ Beat Channel::issue()
     const int on_offset = tim_.on_offset();
     const cplx z_mid = tim_.interpolate(mixer_.mix(window(mid_offset), mid_offset), tim_.mid_position());
     const cplx z_on = tim_.interpolate(mixer_.mix(window(on_offset), on_offset), tim_.on_position());
-    const Gate gate = agc_.detect(slot, z_on);
+    const Gate gate = agc_.detect(slot, z_mid, z_on);
 
     // Matched filter, gain and timing loop
     cplx f_mid, f_on, y_mid, y_on;
@@ -119,7 +120,16 @@ Beat Channel::issue()
         saved_valid_ = false;
 
     // Sequencer
-    const NextModes next = sup_.step(slot, gate, slc_.metrics(), true);
+    SupInputs inputs;
+    inputs.gate = gate;
+    inputs.slc = slc_.metrics();
+    inputs.tap_energy = eq_.tap_energy();
+    inputs.cma_cost = eq_.cma_cost();
+    inputs.band_ok = agc_.band_ok();
+    inputs.phase_jump = car_.phase_jump();
+    inputs.phase_dir = car_.phase_dir();
+    inputs.saved_valid = saved_valid_;
+    const NextModes next = sup_.step(slot, inputs);
     const SupEvents &events = sup_.events();
     modes_ = next;
 
@@ -132,10 +142,14 @@ Beat Channel::issue()
     beat.locked = slot.mode.state == SUP_LOCKED;
     beat.first = slot.first;
     beat.erasure = gate.freeze;
+    beat.phase_jump = car_.phase_jump();
 
     // Status and counters
     const int state = sup_.next_state();
-    status_.state = (uint32_t)state | ((uint32_t)(state == SUP_LOCKED) << 4) | ((uint32_t)saved_valid_ << 5);
+    if (events.phase_jump)
+        jump_plus_ = events.phase_dir;
+    status_.state = (uint32_t)state | ((uint32_t)(state == SUP_LOCKED) << 4) | ((uint32_t)saved_valid_ << 5) |
+                    ((uint32_t)jump_plus_ << 8);
     status_.mer = (uint32_t)slc_.metrics().mer_db;
     status_.car_freq = (uint32_t)car_.car_freq();
     status_.tim_freq = (uint32_t)tim_.integrator();
@@ -144,6 +158,17 @@ Beat Channel::issue()
     status_.lock_loss = count_up(status_.lock_loss, events.lock_loss);
     status_.impulse = count_up(status_.impulse, events.impulse);
     status_.locks = count_up(status_.locks, events.lock);
+    status_.warm = count_up(status_.warm, events.warm);
+    status_.cold = count_up(status_.cold, events.cold);
+    status_.diverge = count_up(status_.diverge, events.diverge);
+    status_.phase_jump = count_up(status_.phase_jump, events.phase_jump);
+
+    // Interrupt causes: 2 LOCK, 3 LOCK_LOSS, 4 REACQUIRE, 5 DIVERGE,
+    // 6 PHASE_JUMP, 7 IMPULSE, 8 SATURATE
+    status_.causes |= (events.lock ? 1u << 2 : 0u) | (events.lock_loss ? 1u << 3 : 0u) |
+                      (events.warm || events.cold ? 1u << 4 : 0u) | (events.diverge ? 1u << 5 : 0u) |
+                      (events.phase_jump ? 1u << 6 : 0u) | (events.impulse ? 1u << 7 : 0u) |
+                      (eq_.coef_sat() ? 1u << 8 : 0u);
     if (keep_history_)
         history_.push_back(status_);
     return beat;

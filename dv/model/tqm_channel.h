@@ -21,7 +21,7 @@ namespace tqm {
 
 // Status words and counters as the channel's last symbol left them
 struct ChannelStatus {
-    uint32_t state = 0;          // STATE bits 5:0
+    uint32_t state = 0;          // STATE bits 5:0 and 8
     uint32_t mer = 0;
     uint32_t car_freq = 0;
     uint32_t tim_freq = 0;
@@ -34,6 +34,7 @@ struct ChannelStatus {
     uint32_t phase_jump = 0;
     uint32_t impulse = 0;
     uint32_t locks = 0;
+    uint32_t causes = 0;         // IRQ_STATUS bits that the channel raised
 };
 
 class Channel {
@@ -47,6 +48,7 @@ public:
     void push(int i, int q, std::vector<Beat> &out);
 
     const ChannelStatus &status() const { return status_; }
+    const Carrier &carrier() const { return car_; }
 
     // Status after every symbol, kept when enabled, for probing the design
     void keep_history(bool on) { keep_history_ = on; }
@@ -66,6 +68,7 @@ private:
     bool context_valid_ = false;
     bool saved_valid_ = false;
     bool first_pending_ = false;
+    bool jump_plus_ = false;
     NextModes modes_;
 
     Timing tim_;

@@ -40,3 +40,87 @@ inline const Constellation &constellation_of(int order)
 }
 
 }  // namespace tqm
+
+// =============================================================================
+// Acquisition and recovery rules
+// =============================================================================
+// Every threshold, gain, dwell and step of the sequencer and the recovery
+// blocks is set here, so that a change of the rules touches this file only.
+namespace rules {
+
+// -----------------------------------------------------------------------------
+// Sequencer
+// -----------------------------------------------------------------------------
+constexpr int64_t kBelowRun          = 256;      // low-error symbols, ACQUIRE to TRACK
+constexpr int64_t kTimeoutUnit       = 256;      // symbols per track_timeout
+constexpr int64_t kWarmSettle        = 1024;     // WARM symbols before a lock
+constexpr int64_t kDivergeRun        = 256;      // symbols of a divergence run
+constexpr int64_t kTapEnergyHigh     = 16384;
+constexpr int64_t kTapEnergyLow      = 256;
+constexpr int64_t kCmaCostHigh       = 16384;
+constexpr int64_t kDivMax            = 511;      // 9-bit div field
+constexpr int64_t kFrozenMax         = 4095;     // 12-bit frozen field
+
+// -----------------------------------------------------------------------------
+// Frequency detector
+// -----------------------------------------------------------------------------
+constexpr int64_t kFdFreqShift       = 4;        // F average
+constexpr int64_t kFdCohShift        = 10;       // C average
+constexpr int64_t kFdPowerShift      = 6;        // P average
+constexpr int64_t kFdLockCount       = 1024;
+constexpr int64_t kFdPowerReset      = (int64_t)1 << 24;
+constexpr int64_t kFdGainReset       = 32268;
+constexpr int64_t kFdShiftReset      = 15;
+
+// fd_err enters the loop integrator as fd_err 2^16 / 2^kFdLoopShift, a
+// frequency time constant of about 2^kFdLoopShift symbols.
+constexpr int kFdLoopShift           = 10;
+
+// Ring radius T_f, gain g_f and lock threshold K_f per constellation code
+constexpr int64_t kFdRing[5]         = {23488102, 25165824, 26364197, 25779625, 27830441};
+constexpr int64_t kFdGain[5]         = {62, 251, 97, 598, 121};
+constexpr int64_t kFdLock[5]         = {171993, 42469, 109629, 17858, 88413};
+
+// round(2^15 / sqrt((1 + (f + 1/2) / 16) 2^h)), rows h = 0 and 1
+constexpr int64_t kRsq[32] = {
+    32268, 31332, 30474, 29682, 28949, 28268, 27632, 27038,
+    26481, 25956, 25462, 24994, 24552, 24132, 23733, 23354,
+    22817, 22155, 21548, 20988, 20470, 19988, 19539, 19119,
+    18725, 18354, 18004, 17674, 17361, 17064, 16782, 16514};
+
+// -----------------------------------------------------------------------------
+// Sweep control
+// -----------------------------------------------------------------------------
+constexpr int kSweepPositions        = 32;
+constexpr int64_t kSweepDwellUnit    = 32;       // D limit per dwell unit
+constexpr int64_t kSweepStepLocked   = 1;        // D step with fd_lock
+constexpr int64_t kSweepStepUnlocked = 2;        // D step without fd_lock
+constexpr int64_t kSweepCountMax     = ((int64_t)1 << 22) - 1;
+constexpr uint32_t kSweepDefaultStep  = 2621;    // 0.04 cycles per symbol
+constexpr uint32_t kSweepDefaultRange = 10486;   // 0.16 cycles per symbol
+constexpr uint32_t kSweepDefaultDwell = 512;     // 8,192 symbols
+
+// -----------------------------------------------------------------------------
+// Phase-jump detector
+// -----------------------------------------------------------------------------
+constexpr int kJumpLength            = 16;       // correlator window
+constexpr int kJumpNarrowShift       = 2;        // pd to x
+constexpr int kJumpNarrowWidth       = 12;
+constexpr int kJumpMagShift          = 5;        // M average
+constexpr int64_t kJumpFill          = 48;
+constexpr int64_t kJumpWatch         = 15;
+constexpr int64_t kJumpHoldOff       = 16;
+constexpr int64_t kJumpMagFactor     = 2;        // threshold 2 M'
+constexpr int64_t kJumpFloor         = 64;
+
+// -----------------------------------------------------------------------------
+// Carrier slope and band-edge check
+// -----------------------------------------------------------------------------
+constexpr int kSlopeShift            = 6;
+constexpr int kSlopeWidth            = 24;
+constexpr int kBandInShift           = 8;        // rnd of the edge power
+constexpr int kBandAvgShift          = 8;        // Bhi and Blo averages
+constexpr int kBandWidth             = 24;
+constexpr int64_t kBandRatio         = 4;        // 4 |Bhi - Blo| <= Bhi + Blo
+
+}  // namespace rules

@@ -9,6 +9,9 @@
 
 namespace tqm {
 
+// Sequencer states
+enum SupState { SUP_OFF = 0, SUP_ACQUIRE = 1, SUP_TRACK = 2, SUP_LOCKED = 3, SUP_WARM = 4, SUP_COLD = 5 };
+
 // Sequencer modes carried by a slot
 struct Mode {
     int state = 0;
@@ -16,6 +19,7 @@ struct Mode {
     bool dfe_on = false;
     int car_mode = 0;
     bool freeze = false;
+    bool reseed = false;
 };
 
 struct Slot {

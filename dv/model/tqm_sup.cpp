@@ -6,9 +6,12 @@
 #include <algorithm>
 
 #include "tqm_car.h"
+#include "tqm_const.h"
 #include "tqm_eq.h"
 
 namespace tqm {
+
+using namespace rules;
 
 Mode modes_of(int state)
 {
@@ -22,6 +25,7 @@ Mode modes_of(int state)
         break;
     case SUP_TRACK:
     case SUP_LOCKED:
+    case SUP_WARM:
         mode.eq_mode = EQ_LMS;
         mode.dfe_on = true;
         mode.car_mode = CAR_DD;
@@ -42,70 +46,137 @@ NextModes Sequencer::restart_modes()
     return next;
 }
 
-NextModes Sequencer::step(const Slot &slot, const Gate &gate, const SlcMetrics &slc, bool enabled)
+static bool is_active(int state)
+{
+    return state == SUP_ACQUIRE || state == SUP_TRACK || state == SUP_LOCKED || state == SUP_WARM;
+}
+
+// -----------------------------------------------------------------------------
+// Transitions
+// -----------------------------------------------------------------------------
+// Returns the next state, and leaves the counts and events of the symbol in
+// ctx_ and events_.
+int Sequencer::decide(int s, const Slot &slot, const SupInputs &in, bool diverged)
+{
+    const ChannelConfig &cfg = *slot.cfg;
+    const int64_t lock_mer = field(cfg.words[CFG_LOCK_MER], 15, 0);
+    const int64_t acq_err = field(cfg.words[CFG_LOCK_ERR], 15, 0);
+    const int64_t loss_err = field(cfg.words[CFG_LOCK_ERR], 31, 16);
+    const int64_t track_timeout = field(cfg.words[CFG_TIMEOUT], 15, 0);
+
+    const SlcMetrics &m = in.slc;
+    const bool window_locks = m.mer_new && (uint64_t)m.mer_db >= (uint64_t)lock_mer;
+    const int64_t timer = ctx_.timer + 1;
+    const bool timed_out = track_timeout != 0 && timer >= kTimeoutUnit * track_timeout;
+    int64_t below = 0;
+    int next = s;
+
+    if (!in.enabled) {
+        next = SUP_OFF;
+    } else if (diverged) {
+        next = SUP_COLD;
+        events_.diverge = true;
+    } else {
+        switch (s) {
+        case SUP_OFF:
+            next = SUP_ACQUIRE;
+            break;
+
+        case SUP_ACQUIRE:
+            if ((uint64_t)m.err_short < (uint64_t)acq_err) {
+                below = ctx_.below + 1;
+                if (below >= kBelowRun)
+                    next = SUP_TRACK;
+            }
+            break;
+
+        case SUP_TRACK:
+            if (window_locks)
+                next = in.band_ok ? SUP_LOCKED : SUP_COLD;
+            else if (timed_out)
+                next = SUP_COLD;
+            break;
+
+        case SUP_LOCKED:
+            if ((uint64_t)m.err_short > (uint64_t)loss_err || in.gate.loss)
+                next = in.saved_valid ? SUP_WARM : SUP_COLD;
+            break;
+
+        case SUP_WARM:
+            if (window_locks && ctx_.timer >= kWarmSettle && in.band_ok)
+                next = SUP_LOCKED;
+            else if (timed_out)
+                next = SUP_COLD;
+            break;
+
+        case SUP_COLD:
+            next = SUP_ACQUIRE;
+            break;
+        }
+    }
+
+    events_.lock = next == SUP_LOCKED && s != SUP_LOCKED;
+    events_.lock_loss = in.enabled && s == SUP_LOCKED && next != SUP_LOCKED;
+    events_.warm = next == SUP_WARM && s != SUP_WARM;
+    events_.cold = next == SUP_COLD && s != SUP_COLD;
+
+    // Counts survive only while the state that uses them stays
+    ctx_.below = (next == s && s == SUP_ACQUIRE) ? below : 0;
+    ctx_.timer = (next == s && (s == SUP_TRACK || s == SUP_WARM)) ? timer : 0;
+    return next;
+}
+
+// -----------------------------------------------------------------------------
+// Symbol step
+// -----------------------------------------------------------------------------
+NextModes Sequencer::step(const Slot &slot, const SupInputs &in)
 {
     if (slot.init)
         ctx_ = SupContext();
-
-    const uint32_t lock_mer_word = slot.cfg->words[CFG_LOCK_MER];
-    const uint32_t lock_err_word = slot.cfg->words[CFG_LOCK_ERR];
-    const int64_t lock_mer = field(lock_mer_word, 15, 0);
-    const int64_t save_mer = field(lock_mer_word, 31, 16);
-    const int64_t acq_err = field(lock_err_word, 15, 0);
-    const int64_t loss_err = field(lock_err_word, 31, 16);
-    const int64_t track_timeout = field(slot.cfg->words[CFG_TIMEOUT], 15, 0);
-    const int64_t hangover = field(slot.cfg->words[CFG_FREEZE], 23, 16);
-
-    // WARM, COLD and undefined encodings act as ACQUIRE with a zero count.
-    int s = slot.mode.state;
-    int64_t below = ctx_.below;
-    if (s != SUP_OFF && s != SUP_ACQUIRE && s != SUP_TRACK && s != SUP_LOCKED) {
-        s = SUP_ACQUIRE;
-        below = 0;
-    }
-
     events_ = SupEvents();
-    int next = s;
-    int64_t new_below = 0, new_timer = 0;
-    if (!enabled) {
-        next = SUP_OFF;
-    } else if (s == SUP_OFF) {
-        next = SUP_ACQUIRE;
-    } else if (s == SUP_ACQUIRE) {
-        if ((uint64_t)slc.err_short < (uint64_t)acq_err) {
-            new_below = below + 1;
-            if (new_below >= 256)
-                next = SUP_TRACK;
-        }
-    } else if (s == SUP_TRACK) {
-        if (slc.mer_new && slc.mer_db >= lock_mer) {
-            next = SUP_LOCKED;
-            events_.lock = true;
-        } else {
-            new_timer = ctx_.timer + 1;
-            if (track_timeout != 0 && new_timer >= 256 * track_timeout)
-                next = SUP_ACQUIRE;
-        }
-    } else if (s == SUP_LOCKED) {
-        if ((uint64_t)slc.err_short > (uint64_t)loss_err || gate.loss) {
-            next = SUP_ACQUIRE;
-            events_.lock_loss = true;
-        }
+
+    const ChannelConfig &cfg = *slot.cfg;
+    const int64_t save_mer = field(cfg.words[CFG_LOCK_MER], 31, 16);
+    const int64_t max_len = field(cfg.words[CFG_FREEZE], 15, 4);
+    const int64_t hangover = field(cfg.words[CFG_FREEZE], 23, 16);
+
+    // Undefined encodings act as ACQUIRE with a zero count.
+    int s = slot.mode.state;
+    if (s > SUP_COLD) {
+        s = SUP_ACQUIRE;
+        ctx_.below = 0;
     }
 
-    // Counts survive only while the state that uses them stays
-    ctx_.below = (next == s && s == SUP_ACQUIRE) ? new_below : 0;
-    ctx_.timer = (next == s && s == SUP_TRACK) ? new_timer : 0;
-    // Only an impulse that starts a freeze is counted.
-    events_.impulse = gate.impulse && ctx_.hold == 0;
-    ctx_.hold = gate.impulse ? hangover : std::max<int64_t>(ctx_.hold - 1, 0);
+    // Divergence run over the active states
+    const bool wild = in.tap_energy > kTapEnergyHigh || in.tap_energy < kTapEnergyLow || in.cma_cost > kCmaCostHigh;
+    ctx_.div = is_active(s) && wild ? std::min(ctx_.div + 1, kDivMax) : 0;
+    const bool diverged = ctx_.div >= kDivergeRun;
+
+    const int next = decide(s, slot, in, diverged);
     next_state_ = next;
+
+    // Hangover, and the end of a freeze that lasts too long
+    events_.impulse = in.gate.impulse && ctx_.hold == 0;
+    ctx_.hold = in.gate.impulse ? hangover : std::max<int64_t>(ctx_.hold - 1, 0);
+    ctx_.frozen = in.gate.freeze ? std::min(ctx_.frozen + 1, kFrozenMax) : 0;
+    bool reseed = false;
+    if (max_len != 0 && ctx_.frozen >= max_len) {
+        ctx_.hold = 0;
+        ctx_.frozen = 0;
+        reseed = true;
+    }
+
+    events_.phase_jump = in.phase_jump;
+    events_.phase_dir = in.phase_dir;
 
     NextModes modes;
     modes.mode = modes_of(next);
     modes.mode.freeze = ctx_.hold > 0;
-    modes.save = s == SUP_LOCKED && next == SUP_LOCKED && slc.mer_new && slc.mer_db >= save_mer && !gate.freeze;
-    modes.first = s == SUP_LOCKED && next == SUP_ACQUIRE;
+    modes.mode.reseed = reseed;
+    modes.save = s == SUP_LOCKED && next == SUP_LOCKED && in.slc.mer_new &&
+                 (uint64_t)in.slc.mer_db >= (uint64_t)save_mer && !in.gate.freeze;
+    modes.first = s == SUP_LOCKED && (next == SUP_WARM || next == SUP_COLD);
+    modes.restore = s == SUP_LOCKED && next == SUP_WARM;
     return modes;
 }
 

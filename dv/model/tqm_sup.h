@@ -12,15 +12,28 @@
 
 namespace tqm {
 
-enum SupState { SUP_OFF = 0, SUP_ACQUIRE = 1, SUP_TRACK = 2, SUP_LOCKED = 3, SUP_WARM = 4, SUP_COLD = 5 };
-
 struct SupContext {
     int64_t below = 0;
     int64_t timer = 0;
     int64_t hold = 0;
+    int64_t div = 0;
+    int64_t frozen = 0;
 };
 
-// Modes, save and first flags that the sequencer writes for the next symbol
+// Metrics and flags that the sequencer decides on
+struct SupInputs {
+    Gate gate;
+    SlcMetrics slc;
+    int64_t tap_energy = 0;
+    int64_t cma_cost = 0;
+    bool band_ok = true;
+    bool phase_jump = false;
+    bool phase_dir = false;
+    bool saved_valid = false;
+    bool enabled = true;
+};
+
+// Modes, save, first and restore flags that the sequencer writes for the next symbol
 struct NextModes {
     Mode mode;
     bool save = false;
@@ -32,6 +45,11 @@ struct SupEvents {
     bool lock = false;
     bool lock_loss = false;
     bool impulse = false;
+    bool warm = false;
+    bool cold = false;
+    bool diverge = false;
+    bool phase_jump = false;
+    bool phase_dir = false;
 };
 
 Mode modes_of(int state);
@@ -44,12 +62,14 @@ public:
     static NextModes restart_modes();
 
     // Next state and modes from the metrics of the symbol
-    NextModes step(const Slot &slot, const Gate &gate, const SlcMetrics &slc, bool enabled);
+    NextModes step(const Slot &slot, const SupInputs &in);
 
     int next_state() const { return next_state_; }
     const SupEvents &events() const { return events_; }
 
 private:
+    int decide(int state, const Slot &slot, const SupInputs &in, bool diverged);
+
     SupContext ctx_;
     int next_state_ = SUP_OFF;
     SupEvents events_;

@@ -1,0 +1,165 @@
+// =============================================================================
+// tqm_rcv.cpp : frequency, sweep and phase-jump blocks
+// =============================================================================
+#include "tqm_rcv.h"
+
+#include <algorithm>
+
+namespace tqm {
+
+using namespace rules;
+
+static int msb(uint64_t x)
+{
+    return x == 0 ? 0 : 63 - __builtin_clzll(x);
+}
+
+static int64_t magnitude(int64_t x)
+{
+    return x < 0 ? -x : x;
+}
+
+// -----------------------------------------------------------------------------
+// Frequency detector
+// -----------------------------------------------------------------------------
+FdOutput fd_update(FdState &state, const cplx &y, int code, bool clear, bool hold)
+{
+    FdOutput out;
+    if (clear) {
+        state = FdState();
+        return out;
+    }
+    if (hold) {
+        out.err = sat(state.freq, 16);
+        out.lock = state.locked();
+        return out;
+    }
+    const int c = code < 0 || code > 4 ? 4 : code;
+
+    // Normalization, square and fourth power
+    const int s = (int)state.shift;
+    const cplx u = make_cplx(rsat(state.gain * y.i, s, 16), rsat(state.gain * y.q, s, 16));
+    const cplx v = make_cplx(rsat(u.i * u.i - u.q * u.q, 12, 16), rsat(u.i * u.q, 11, 16));
+    const bool outer = mag2(u) >= (wide_t)kFdRing[c];
+    cplx w;
+    if (outer)
+        w = make_cplx(rsat(v.i * v.i - v.q * v.q, 13, 16), rsat(v.i * v.q, 12, 16));
+
+    // Correlation with the previous symbol
+    const int64_t dn = rsat(w.q * state.wprev.i - w.i * state.wprev.q, 12, 16);
+    const int64_t cn = rsat(w.i * state.wprev.i + w.q * state.wprev.q, 12, 16);
+
+    // Averages from the pending terms
+    const int64_t freq = state.freq - asr(state.freq, kFdFreqShift) + asr(state.pfreq * kFdGain[c], 8);
+    const int64_t coh = state.coh - asr(state.coh, kFdCohShift) + state.pcoh;
+    const int64_t count = coh > kFdLock[c] ? std::min<int64_t>(state.count + 1, kFdLockCount) : 0;
+
+    // Power and normalization of the next symbol
+    const int64_t power = state.power + asr((int64_t)mag2(y) - state.power, kFdPowerShift);
+    const int lead = msb((uint64_t)power);
+    const int64_t frac = power == 0 ? 0 : (lead >= 4 ? (power >> (lead - 4)) : (power << (4 - lead))) - 16;
+
+    state.wprev = w;
+    state.pfreq = dn;
+    state.pcoh = cn;
+    state.power = power;
+    state.gain = kRsq[16 * (lead % 2) + frac];
+    state.shift = lead / 2 + 3;
+    state.freq = freq;
+    state.coh = coh;
+    state.count = count;
+
+    out.err = sat(freq, 16);
+    out.lock = state.locked();
+    return out;
+}
+
+// -----------------------------------------------------------------------------
+// Sweep control
+// -----------------------------------------------------------------------------
+int64_t SweepControl::update(int state, bool fd_lock, const ChannelConfig &config)
+{
+    const int64_t range = field(config.words[CFG_SWEEP_RANGE], 15, 0);
+    const int64_t step = field(config.words[CFG_SWEEP_RANGE], 31, 16);
+    const int64_t dwell = field(config.words[CFG_SWEEP_DWELL], 15, 0);
+    const int64_t ratio = field(config.words[CFG_RATE_RATIO], 15, 0);
+    SweepEntry &e = entry_;
+
+    const bool acquire = state == SUP_ACQUIRE;
+    if (state == SUP_LOCKED)
+        e.good = true;
+    if (acquire) {
+        e.seen = e.seen || fd_lock;
+        e.count = std::min(e.count + (fd_lock ? kSweepStepLocked : kSweepStepUnlocked), kSweepCountMax);
+    }
+
+    const bool advance = state == SUP_COLD || e.pass || (acquire && dwell != 0 && e.count >= kSweepDwellUnit * dwell);
+    if (advance) {
+        if (e.seen && !e.good)
+            e.skip |= 1u << e.pos;
+
+        int next = e.pos + 1;
+        int64_t candidate = e.pos % 2 == 0 ? magnitude(e.offset) + step : -e.offset;
+        if (e.pos == kSweepPositions - 1 || magnitude(candidate) > range) {
+            next = 0;
+            candidate = 0;
+        }
+
+        e.pass = (e.skip >> next) & 1;
+        e.skip &= ~(1u << next);
+        e.pos = next;
+        e.offset = swrap(candidate, 17);
+        e.count = 0;
+        e.seen = false;
+        e.good = false;
+    }
+    return rsat(e.offset * ratio, 8, 24);
+}
+
+// -----------------------------------------------------------------------------
+// Phase-jump detector
+// -----------------------------------------------------------------------------
+JumpOutput jump_update(JumpState &state, int64_t pd, bool clear, bool hold)
+{
+    JumpOutput out;
+    if (clear) {
+        state = JumpState();
+        return out;
+    }
+    if (hold)
+        return out;
+
+    const int last = kJumpLength - 1;
+    const int half = kJumpLength / 2;
+    const int64_t e = rsat(pd, kJumpNarrowShift, kJumpNarrowWidth);
+    const int64_t leaving = state.x[last];
+    const int64_t middle = state.x[half - 1];
+
+    // Window and sums
+    for (int i = last; i > 0; --i)
+        state.x[i] = state.x[i - 1];
+    state.x[0] = e;
+    state.snew = state.snew + e - middle;
+    state.sold = state.sold + middle - leaving;
+    const int64_t c = state.sold - state.snew;
+    state.mag = state.mag + asr(16 * magnitude(leaving) - state.mag, kJumpMagShift);
+    state.fill = std::min(state.fill + 1, kJumpFill);
+
+    // Watch and report
+    const int64_t watch = state.watch;
+    if (watch == 0 && state.hold == 0 && state.fill == kJumpFill &&
+        magnitude(c) > std::max(kJumpMagFactor * state.mag, kJumpFloor)) {
+        state.watch = kJumpWatch;
+        state.peak = c;
+    } else if (watch > 0) {
+        state.watch = watch - 1;
+        if (magnitude(c) > magnitude(state.peak))
+            state.peak = c;
+    }
+    out.jump = watch == 1;
+    out.dir = out.jump && state.peak > 0;
+    state.hold = out.jump ? kJumpHoldOff : std::max<int64_t>(state.hold - 1, 0);
+    return out;
+}
+
+}  // namespace tqm
