@@ -72,9 +72,10 @@ constexpr int64_t kFdPowerReset      = (int64_t)1 << 24;
 constexpr int64_t kFdGainReset       = 32268;
 constexpr int64_t kFdShiftReset      = 15;
 
-// fd_err enters the loop integrator as fd_err 2^16 / 2^kFdLoopShift, a
-// frequency time constant of about 2^kFdLoopShift symbols.
-constexpr int kFdLoopShift           = 10;
+// fd_err enters the loop integrator as fd_err 2^16 / 2^kFdLoopShift. A larger
+// gain lets the self-noise of the 16-symbol F average through to the phase
+// loop, and acquisition at zero offset suffers from a shift of 14 down.
+constexpr int kFdLoopShift           = 16;
 
 // Ring radius T_f, gain g_f and lock threshold K_f per constellation code
 constexpr int64_t kFdRing[5]         = {23488102, 25165824, 26364197, 25779625, 27830441};
