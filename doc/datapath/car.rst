@@ -251,7 +251,8 @@ slot with ``init`` set).
 
 The outputs to the other units are the following:
 
-- ``coarse.freq`` = swrap(rnd(F1, 8), 24) at TCoarse, in every slot,
+- ``coarse.freq`` = swrap(rnd(F1, 8) + sweep_off, 24) at TCoarse, in every
+  slot, with the sweep offset of the recovery chapter,
 - ``met.car_freq`` = I1, the integrator after the offload and before the loop
   update, as a 32-bit two's complement word at TMet,
 - ``met.fd_lock``, ``met.phase_jump`` and ``met.phase_dir`` are 0.
@@ -294,11 +295,9 @@ M          w_n T = 0.01        w_n T = 0.015       w_n T = 0.03        w_n T = 0
 256        221/13, 200/12      165/12, 224/11      163/11, 221/9       188/9, 159/4
 =========  ==================  ==================  ==================  ==================
 
-The sequencer selects the preset by state: w_n T = 0.015 in ACQUIRE and
-TRACK, and w_n T = 0.03 in LOCKED and WARM, at every symbol rate. A wider
-loop in TRACK wanders off at 256-QAM through decision noise before LMS has
-converged, and the wider preset of LOCKED, with the slope of the recovery
-chapter, keeps the error of residual FM small.
+``cfg.car_gain`` holds the preset for w_n T = 0.015. The loop widens it in
+LOCKED and WARM, and narrows it in CAR_FD at 128-QAM, by the shift changes
+of the recovery chapter.
 
 The offload adds a third pole near z = 1 - 2^-s, which the offload shift s
 must keep well below the natural frequency (s = 8 or more for w_n T = 0.01).

@@ -180,28 +180,37 @@ noisier and locks later than that of the square ones.
 Frequency Aid
 ^^^^^^^^^^^^^
 
-In CAR_FD the carrier loop adds the detector output to its integrator, next
-to the reduced phase detector of the carrier chapter:
+In ACQUIRE the carrier loop adds the detector output to its integrator, next
+to the reduced phase detector of the carrier chapter. The aid is taken from
+the state word read at TCarRd, that is from the ``freq`` field F and the
+``coh`` field C of the channel's previous symbol:
 
-  I2 = swrap(I1 + rnd(256 ki_mant pd, ki_shift) + fd_err 2^(16 - a_f), 32)
+  I2 = swrap(I1 + rnd(256 ki_mant pd, ki_shift) + sat(F, 16) 2^(16 - a_f), 32)
 
-while the coherence C of the state read at TCarRd is below 3 K_f, and
-without the ``fd_err`` term from then on. The aid shift a_f is 10 for 16-, 64- and
-256-QAM, 12 for 32-QAM and 14 for 128-QAM. An integrator in cycles per
-symbol at 2^-32 then moves by df 2^-a_f per symbol, a time constant of
-2^a_f symbols against the 16-symbol average of F, so the aid is stable and
-pulls in an offset of 4% of the symbol rate within about 5 time constants.
+while C < 2 K_f, and without the F term from then on. The aid shift a_f is
+10 for 16-, 64- and 256-QAM. An integrator in cycles per symbol at 2^-32
+then moves by df 2^-10 per symbol, a time constant of 1,024 symbols against
+the 16-symbol average of F, so the aid is stable and pulls in an offset of
+4% of the symbol rate within about 5 time constants.
 
 The aid is withheld near lock because the detector is a poor fine
 estimator. With the aid closed on a clean 256-QAM signal at 31.4 dB, the
-frequency error has a standard deviation of 0.0045 cycles per symbol at
-a_f = 10 (0.03 at 128-QAM), far beyond what the decision-directed loop pulls
-in. Once C exceeds 3 K_f, three quarters of its clean value, the offset is
-below 0.014 cycle per symbol, and the reduced phase detector alone then
-settles phase and frequency. A lower limit (K_f) left offsets of 2% at the
-hand-over, which the reduced loop does not pull in. The cross constellations get a longer
-time constant because their fourth-power line is weaker (a pair SNR 2.4 and
-20 times below that of 256-QAM at 32- and 128-QAM).
+frequency error has a standard deviation of 0.0045 cycles per symbol, far
+beyond what the decision-directed loop pulls in. The limit lies at half of
+the clean value of C, not higher, because the ring test drops points near
+the ring after the normalization (which is accurate to 3% in power) and C
+settles near 0.6 of its tabled value. With a limit of 3 K_f the aid never
+ended at zero offset, and only 4 of the 16 channels of the 256-QAM CI case
+locked within its 8,000 symbols.
+
+At 32- and 128-QAM the detector takes no part in acquisition: the loop
+gets no aid and the hand-over does not wait for ``fd_lock``. The
+fourth-power line of the cross constellations is so weak (C_f of 0.16 and
+0.07) that at the lock MER the self-noise of C over 1,024 symbols exceeds
+its mean, at every choice of the ring. ``fd_lock`` then comes at random,
+and the aid, which never ends, drives the frequency off at zero offset.
+The detector still runs in CAR_FD, and its ``fd_lock`` still steps the
+dwell count of the sweep.
 
 Pipeline
 ^^^^^^^^
@@ -249,8 +258,12 @@ symbol at 2^-16), and the output for the coarse mixer is
   sweep_off = rsat(o ``cfg.rate_ratio``, 8, 24)
 
 in cycles per input sample at 2^-24, the unit of the coarse frequency. The
-carrier adds it to the mixer frequency, f_c = swrap(F1 + sweep_off, 24), so
-its context words and the saved frequency exclude the sweep offset.
+carrier adds it to the mixer frequency, so that the ``coarse.freq`` word of
+the carrier chapter becomes
+
+  ``coarse.freq`` = swrap(rnd(F1, 8) + sweep_off, 24)
+
+and the context words and the saved frequency exclude the sweep offset.
 
 Entry
 ^^^^^
@@ -283,6 +296,8 @@ entry of the channel read at the input, the update is:
 * The block reports ``expired`` = (state is ACQUIRE and ``dwell`` is not 0
   and D' >= 32 ``dwell``), and the sequencer then leads ACQUIRE to COLD.
 * The position advances when the state is COLD or when ``pass`` is set.
+  The state is that of the symbol, so the advance falls in the COLD slot
+  itself and not in the slot that decides on COLD.
 
 A position is therefore left after 16 ``dwell`` symbols of acquisition
 without ``fd_lock``, or after at most 32 ``dwell`` symbols with it, and
@@ -448,8 +463,9 @@ ACQUIRE      EQ_CMA      off       CAR_FD      ``fd_lock`` and a window within 3
                                                of the lock MER, to TRACK, or
                                                dwell expiry or divergence, to
                                                COLD
-TRACK        EQ_LMS      delayed   CAR_DD      lock, to LOCKED, or timeout, band-edge
-                                               reject or divergence, to COLD
+TRACK        EQ_LMS      delayed   CAR_DD      lock, to LOCKED, or a window below the
+                                               lock MER, to ACQUIRE, or timeout,
+                                               band-edge reject or divergence, to COLD
 LOCKED       EQ_LMS      on        CAR_DD      loss of lock or signal, to WARM when
                                                saved-valid and to COLD otherwise, or
                                                divergence, to COLD
@@ -462,62 +478,117 @@ Hand-Over and Tracking
 ^^^^^^^^^^^^^^^^^^^^^^
 
 The ``timer`` field counts the symbols spent in ACQUIRE as well as in TRACK
-and WARM, and ``below`` is no longer used. ACQUIRE leads to TRACK when
-``fd_lock`` is set, ``timer`` >= 2048 and the last MER window reached the
-lock MER less 3 dB (``mer_db`` >= ``lock_mer`` - 768). The detector lock
-alone says only that the frequency is close. The MER window says that the
+and WARM, and ``below`` is no longer used. Every test of a count in this
+chapter uses the new count t = ``timer`` + 1 of the symbol. ACQUIRE leads to
+TRACK when ``fd_lock`` is set, t >= 2048 and the last MER window reached the
+lock MER less 3 dB (``mer_db`` >= ``lock_mer`` - 768). At 32- and 128-QAM
+``fd_lock`` is not required (see Frequency Aid). The detector lock alone
+says only that the frequency is close. The MER window says that the
 reduced loop holds the phase and that CMA has opened the eye far enough for
 decision-directed LMS, which at 256-QAM otherwise settles near 22 dB and
 never reaches the lock MER. A short error below its level cannot serve
 instead, because its 32-symbol average follows the jitter of the reduced
-loop. From ``timer`` = 4096 on, ACQUIRE runs CMA at a quarter of the preset
-step, which lifts the CMA output at 256-QAM from about 23.5 dB to 25 dB of
-MER. With a hand-over at 4 dB below the lock MER and without the smaller
-step, TRACK reached LOCKED in about half of the attempts at 256-QAM.
+loop. From t = 2048 on, ACQUIRE runs CMA at a quarter of the preset step,
+which lifts the CMA output at 256-QAM to about 24.5 dB of MER, just above
+the hand-over level. With the smaller step from t = 4096, 3 of the 16
+channels of the 256-QAM CI case handed over too late to lock within its
+8,000 symbols.
 
-TRACK runs LMS from its first symbol, and the DFE joins when ``timer``
-reaches 2,000 (``dfe_on`` = (``timer`` >= 2000)). At ``timer`` = 3000 the
-FFE and DFE step shifts grow by 2, a quarter of the preset step, and they
-keep that value in LOCKED and WARM. The sequencer signals the smaller step
-with the ``fine`` bit of the mode, which covers the CMA step of ACQUIRE as
-well. A lock window may include symbols of ACQUIRE, because the reduced loop
-already holds the phase at the hand-over.
+TRACK runs LMS from its first symbol, and the DFE joins at t = 2000
+(``dfe_on`` = (t >= 2000)). At t = 3000 the FFE and DFE step shifts grow
+by 2, a quarter of the preset step, and they keep that value in LOCKED and
+WARM. The sequencer signals the smaller step with the ``fine`` bit of the
+mode, which covers the CMA step of ACQUIRE as well. The equalizer applies
+the ``fine`` bit of the symbol whose error it applies, in the same way as
+the update mode. A lock window may include symbols of ACQUIRE, because the
+reduced loop already holds the phase at the hand-over. A window that ends
+in TRACK below the lock MER with t >= 3072 leads back to ACQUIRE, as the
+sequencer chapter describes.
 
-The carrier loop uses the preset for w_n T = 0.015 in ACQUIRE and TRACK
-and for w_n T = 0.03 in LOCKED and WARM, at every symbol rate. It is of
-second order in ACQUIRE and TRACK, and of third order in LOCKED and WARM,
-through the slope S of the DCO Slope section. A third-order loop turns
-unstable at the low detector gain of an equalizer that is not yet
-converged, and a second-order loop of w_n T = 0.03 or more in TRACK wanders
-off at 256-QAM through decision noise.
+Carrier Loop Gains
+^^^^^^^^^^^^^^^^^^
+
+``cfg.car_gain`` holds the preset for w_n T = 0.015 of the carrier chapter.
+The carrier unit changes its shifts by the state and the carrier mode of
+the slot. The following table gives the amounts added to ``kp_shift`` and
+``ki_shift``. The mantissas are used as programmed.
+
+===================================  ==============  ==============  =========
+Slot                                 ``kp_shift``    ``ki_shift``    w_n T
+===================================  ==============  ==============  =========
+CAR_FD at 128-QAM                    +2              +4              0.0038
+CAR_FD at every other constellation  0               0               0.015
+CAR_DD in TRACK                      0               0               0.015
+CAR_DD in LOCKED and WARM            -1              -2              0.03
+===================================  ==============  ==============  =========
+
+The shifts are limited at 0. Halving the proportional shift and quartering
+the integral one doubles w_n T and keeps the damping, within 1% of the
+preset for 0.03 of the carrier table. The loop is of second order in
+ACQUIRE and TRACK, and of third order in LOCKED and WARM, through the slope
+S of the DCO Slope section. A third-order loop turns unstable at the low
+detector gain of an equalizer that is not yet converged, and a second-order
+loop of w_n T = 0.03 or more in TRACK wanders off at 256-QAM through
+decision noise.
+
+At 128-QAM the reduced detector picks points 12.5 degrees off the diagonal,
+and every kept point moves the phase by a large, data-dependent step. At
+w_n T = 0.015 the output then reads near the MER of an output without phase
+structure (20.9 dB) and never reaches the hand-over level. The narrow loop
+lifts it to about 22.4 dB. At 256-QAM a narrower loop loses the phase to
+the frequency aid at zero offset, and at 32-QAM it has a stable false lock
+at 45 degrees.
 
 WARM and COLD
 ^^^^^^^^^^^^^
 
 Loss of lock in LOCKED is ``err_short`` > ``loss_err`` or ``gate.loss``, as
 before. It leads to WARM when ``mode.saved_valid`` of the channel is set
-(event ``warm``) and to COLD otherwise (event ``cold``).
+and to COLD otherwise. ``saved_valid`` is read after the update of the same
+slot, so a save in the slot counts.
 
 On entry to WARM the sequencer writes ``restore`` = 1 for the channel's next
 symbol, which restores the saved coefficient row and the saved fine and
 coarse frequency. The phase after a dropout is unknown, and a
-decision-directed loop can settle at a false point at 256-QAM. For its first
-512 symbols WARM therefore holds the restored coefficients (EQ_HOLD with the
-DFE on) and runs the carrier in CAR_FD without the frequency aid, which
-applies in ACQUIRE only. From ``timer`` = 512 it runs LMS with the DFE at a
-quarter of the preset step and the decision-directed loop. WARM leads to LOCKED (event ``lock``) when
-``mer_new`` is set, ``mer_db`` >= ``lock_mer``, ``timer`` >= 1536 and the
-band-edge check passes, so the closing window lies wholly after the
-hand-over to LMS. It leads to COLD when ``timer`` reaches 256
-``track_timeout``.
+decision-directed loop can settle at a false point at 256-QAM. For the
+symbols with t < 512 WARM therefore holds the restored coefficients
+(EQ_HOLD with the DFE on) and runs the carrier in CAR_FD without the
+frequency aid, which applies in ACQUIRE only. From t = 512 it runs LMS with
+the DFE at a quarter of the preset step and the decision-directed loop.
+WARM leads to LOCKED when ``mer_new`` is set, ``mer_db`` >= ``lock_mer``,
+t >= 1536 and the band-edge check passes, so the closing window lies wholly
+after the hand-over to LMS. It leads to COLD when ``track_timeout`` is not
+zero and t reaches 256 ``track_timeout``.
 
 A symbol in COLD carries ``init`` (context unit), so every unit takes its
 reset context and the saved-valid flag is cleared. The sweep control moves to
 the next position in the same slot. The next state is always ACQUIRE.
 
-A TRACK timeout and a band-edge reject in TRACK lead to COLD instead of
-ACQUIRE, so that the next attempt starts from a clean context at the next
-sweep position.
+A TRACK timeout and a band-edge reject lead to COLD instead of ACQUIRE, so
+that the next attempt starts from a clean context at the next sweep
+position.
+
+Events and First Flag
+^^^^^^^^^^^^^^^^^^^^^
+
+The events of the sequencer chapter are raised on the following
+transitions, whatever their cause. The following table lists them.
+
+=================  ===========================================================
+Event              Raised when
+=================  ===========================================================
+``ev_lock``        s' = LOCKED and s is not LOCKED
+``ev_lock_loss``   s = LOCKED, s' is not LOCKED and the channel is enabled
+``ev_warm``        s' = WARM and s is not WARM
+``ev_cold``        s' = COLD and s is not COLD
+``ev_diverge``     divergence decides s'
+=================  ===========================================================
+
+``first`` is written as 1 for the next symbol exactly when ``ev_lock_loss``
+is raised, so it marks the first symbol after every loss of lock. A TRACK
+timeout, a dwell expiry or a divergence outside LOCKED raises ``ev_cold``
+but not ``first``, because no locked symbols preceded it. The phase-jump
+and impulse events are not gated by the channel enable.
 
 Divergence
 ^^^^^^^^^^
@@ -529,8 +600,12 @@ consecutive symbols in ACQUIRE, TRACK, LOCKED or WARM:
 * ``tap_energy`` < 256 (1/16, a collapsed FFE)
 * ``cma_cost`` > 16384 (half the full scale of \|m\|)
 
-A new context field ``div`` (unsigned 9 bits) counts the run. Divergence leads
-to COLD from every one of these states (events ``diverge`` and ``cold``).
+A new context field ``div`` (unsigned 9 bits, saturating at 511) counts
+the run. It carries across changes between ACQUIRE, TRACK, LOCKED and WARM,
+and is 0 in OFF and COLD and on ``init``. Divergence (``div`` >= 256 after
+the symbol's update) leads to COLD from every one of these states and takes
+priority over every other exit, so ``save`` is 0 in that slot. Only a
+disabled channel goes to OFF instead.
 With the input held at the constellation level by the gain control, a
 converged equalizer has a tap energy between 0.8 and 1.5 (3,300 to 6,100)
 for the echoes of the cable channel, and a CMA cost below 6,000 at every
@@ -550,7 +625,7 @@ about 40 symbols. Loss of lock is thus declared well within the required
 2,048 symbols.
 
 A warm reacquisition needs 512 symbols in CAR_FD and one complete MER window
-after them, at most 2,560 symbols with ``timer`` >= 1536, which is well
+after them, at most 2,560 symbols with t >= 1536, which is well
 within the required 20,000 symbols. The WARM timeout of 8,192 symbols bounds
 a failed attempt.
 
@@ -567,7 +642,10 @@ The hangover count H of the sequencer chapter is kept. A new context field
   control, which sets Pl' = Ps' in that slot and raises no impulse in it,
 * the event ``impulse`` is not raised again for the same burst.
 
-A level step would otherwise hold the channel frozen forever, because the
+With ``max_len`` = 0 the freeze never ends on its count, and ``frozen``
+saturates at 4095. In the reseed slot only the impulse is suppressed, and
+the gain control still reports ``gate.loss``. A level step would otherwise
+hold the channel frozen forever, because the
 long average never moves during a freeze. The timers of the sequencer run
 through a freeze. The defaults are ``hangover`` = 48 symbols (the matched
 filter, FFE and DFE spans) and ``max_len`` = 1024 symbols, which bridges a
@@ -587,12 +665,12 @@ per symbol per symbol at 2^-32) in its context and feeds it back into the
 integrator in LOCKED and WARM. With k = rnd(256 ki_mant pd, ki_shift), the
 integral term of the carrier chapter:
 
-  I2 = swrap(I1 + k + S, 32) and S' = S + asr(k, 6) on a CAR_DD slot of
-  LOCKED or WARM that is not held
+  I2 = swrap(I1 + k + S, 32) and S' = sat(S + asr(k, 6), 24) on a CAR_DD
+  slot of LOCKED or WARM that is not held
 
   I2 = swrap(I1 + S, 32) and S' = S on a held slot of LOCKED or WARM
 
-  S' = 0 in every other slot
+  S' = 0 in every other slot, including the CAR_FD part of WARM
 
 so the loop is of third order, with a third gain of K_i / 64. Its poles lie
 within 0.993 of the origin at w_n T = 0.03, and the ramp error is 0. At
@@ -609,9 +687,9 @@ The check compares the signal power near the two band edges ahead of the
 matched filter. The gain control forms, from the interpolator pair
 (z_mid, z_on) of every symbol that is not frozen,
 
-  Bhi' = Bhi + asr(rnd(mag2(z_on + j z_mid), 8) - Bhi, 8)
+  Bhi' = Bhi + asr(usat(rnd(mag2(z_on + j z_mid), 8), 24) - Bhi, 8)
 
-  Blo' = Blo + asr(rnd(mag2(z_on - j z_mid), 8) - Blo, 8)
+  Blo' = Blo + asr(usat(rnd(mag2(z_on - j z_mid), 8), 24) - Blo, 8)
 
 as two unsigned 24-bit context fields (0 on init). z_on + j z_mid passes
 +Rs/2 and rejects -Rs/2, and z_on - j z_mid the reverse. It reports
@@ -620,9 +698,10 @@ as two unsigned 24-bit context fields (0 on init). z_on + j z_mid passes
 For a spectrum of width Rs offset by df, (Bhi - Blo) / (Bhi + Blo) =
 (2 / pi) sin(pi df / Rs). It is 0.45 at df = Rs/4 and 0.25 at df = 0.13 Rs,
 so the check rejects the quarter-turn lock and passes every true lock, whose
-offset the coarse mixer holds near 0. TRACK and WARM go to LOCKED only with
-``band_ok`` set, and a window that reaches the lock MER with ``band_ok``
-clear leads to COLD (event ``cold``).
+offset the coarse mixer holds near 0. Both averages stay within 24 bits
+because their inputs do. TRACK and WARM go to LOCKED only with ``band_ok``
+set. When the full lock condition of either state holds with ``band_ok``
+clear, the next state is COLD.
 
 Interfaces
 ~~~~~~~~~~

@@ -60,20 +60,30 @@ and the new counts are:
 
 * a disabled channel: s' = OFF
 * OFF: s' = ACQUIRE
-* ACQUIRE: ``timer`` + 1 is formed, and s' = TRACK when ``fd_lock`` is
-  set, the new count is at least 2048 and ``mer_db`` >= ``lock_mer`` - 768
-  (the last window within 3 dB of the lock MER). The recovery chapter gives
-  the reasons.
+* ACQUIRE: s' = TRACK when the new count t is at least 2048,
+  ``mer_db`` >= ``lock_mer`` - 768 (the last window within 3 dB of the lock
+  MER) and ``fd_lock`` is set. At 32- and 128-QAM ``fd_lock`` is not
+  required. The recovery chapter gives the reasons.
 * TRACK: s' = LOCKED when ``mer_new`` is set and ``mer_db`` >= ``lock_mer``
-  (event ``lock``). Otherwise ``timer`` + 1 is formed, and s' = ACQUIRE
-  when ``track_timeout`` is not zero and it has reached
+  (event ``lock``). Otherwise s' = ACQUIRE when ``mer_new`` is set and
+  t >= 3072, or when ``track_timeout`` is not zero and t has reached
   256 ``track_timeout``.
 * LOCKED: s' = ACQUIRE when ``err_short`` > ``loss_err`` or ``gate.loss``
   is set (event ``lock_loss``).
 
-All comparisons are unsigned. ``timer`` is written back as the new count
-while the state stays the same, and as 0 when it changes. The count
-advances in frozen slots as in any other.
+The new count is t = ``timer`` + 1, and every test of a count uses t. All
+comparisons are unsigned. ``timer`` is written back as t while the state
+stays the same, and as 0 when it changes. The count advances in frozen
+slots as in any other.
+
+A window of 1,024 symbols that ends in TRACK below the lock MER sends the
+channel back to ACQUIRE once t >= 3072, which is the first window that
+starts after the DFE has joined. A channel that enters TRACK with a rotated
+or unconverged output otherwise settles in a false decision-directed
+equilibrium at the MER of an output without phase structure,
+10 log10(1.5 Es), which lies within 3 dB of the lock MER for every
+constellation and holds the channel until the timeout. The exit keeps the
+equalizer, the carrier context and the sweep position.
 
 Next Modes
 ~~~~~~~~~~
@@ -89,7 +99,7 @@ The unit writes for the next symbol of the channel:
 * ``dfe_on`` = 1 in TRACK only once the new ``timer`` is at least 2000,
   because a DFE that adapts from the first LMS symbol feeds decision
   errors back at 256-QAM
-* ``fine`` = 1 in ACQUIRE once the new ``timer`` is at least 4096, in
+* ``fine`` = 1 in ACQUIRE once the new ``timer`` is at least 2048, in
   TRACK once it is at least 3000, and in LOCKED and WARM. The equalizer
   then adds 2 to every step shift (CMA, FFE and DFE), a quarter of the
   preset step.

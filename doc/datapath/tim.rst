@@ -187,15 +187,16 @@ Software sets a wide loop for acquisition and a narrow one for tracking:
 
 * kp = round(log2(Es Kf / s)) + 3
 * ki = kp + 8
-* kp_lock = kp + 3
-* ki_lock = kp_lock + 12
+* kp_lock = kp + 1
+* ki_lock = kp_lock + 8
 
 The acquisition loop has Kp near 2^-8 and a damping factor near 0.5, so it
 absorbs a symbol-rate offset of 400 ppm within a few thousand symbols. The
-tracking loop has an eighth of that proportional gain and a damping factor
-near 0.7, with a loop noise bandwidth BL T near 2e-4, which keeps the timing
-jitter well below the 256-QAM noise floor. The integrator carries over when
-the channel enters or leaves LOCKED, so the change of gains causes no step.
+tracking loop has half of both gains. A narrower tracking loop (kp + 3 and
+kp + 15) lost lock at 256-QAM within 1,000 symbols of the lock in 3 of the
+16 channels of the CI case, because the MER fell from 28.6 to below 26 dB.
+The integrator carries over when the channel enters or leaves LOCKED, so
+the change of gains causes no step.
 
 The following table gives kp and ki for s = 2 (Fs/Rs = 4). Each doubling of
 s lowers every shift by one.
@@ -210,7 +211,7 @@ QAM code   Bank 0  Bank 1  Bank 2  Bank 3
 4 (256)    8, 16   8, 16   8, 16   9, 17
 =========  ======  ======  ======  ======
 
-The reset value of TIM_GAIN (kp 8, ki 16, kp_lock 11, ki_lock 23) is the
+The reset value of TIM_GAIN (kp 8, ki 16, kp_lock 9, ki_lock 17) is the
 preset of the reset mode, 256-QAM on bank 0 at s = 2.
 
 Interfaces

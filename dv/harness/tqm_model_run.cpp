@@ -29,15 +29,20 @@ struct Options {
     int tim_kp_add = 0;             // added to the TIM_GAIN kp preset
     int tim_ki_gap = -1;            // ki = kp + gap, -1 for the preset
     int mu_add = 0;                 // added to MU_FFE_SHIFT and MU_DFE_SHIFT
-    int car_preset = 0;             // 0 for w_n T = 0.01, 1 for 0.03, 2 for 0.15
+    int car_preset = 1;             // w_n T = 0.01, 0.015, 0.03 or 0.15
     int offload_shift = -1;
     bool sweep = false;             // default sweep in place of the harness's off
     std::vector<std::pair<int, uint32_t>> overrides;
 };
 
-// Carrier loop presets of the three natural frequencies per constellation
-static const uint32_t kCarPresets[3][5][4] = {
+// Tracking preset of the timing loop from the acquisition kp
+constexpr int kTimLockKpAdd = 1;
+constexpr int kTimLockKiGap = 8;
+
+// Carrier loop presets of four natural frequencies per constellation
+static const uint32_t kCarPresets[4][5][4] = {
     {{234, 9, 212, 8}, {234, 10, 212, 9}, {223, 11, 202, 10}, {229, 12, 207, 11}, {221, 13, 200, 12}},
+    {{175, 8, 238, 7}, {175, 9, 238, 8}, {167, 10, 226, 9}, {171, 11, 232, 10}, {165, 12, 224, 11}},
     {{173, 7, 235, 5}, {173, 8, 235, 6}, {165, 9, 224, 7}, {169, 10, 230, 8}, {163, 11, 221, 9}},
     {{199, 5, 169, 0}, {199, 6, 169, 1}, {190, 7, 161, 2}, {195, 8, 165, 3}, {188, 9, 159, 4}},
 };
@@ -74,10 +79,10 @@ static Options parse(int argc, char **argv)
             throw std::runtime_error("unknown option " + arg);
         }
     }
-    if (options.stim.empty() || options.car_preset < 0 || options.car_preset > 2)
+    if (options.stim.empty() || options.car_preset < 0 || options.car_preset > 3)
         throw std::runtime_error(
             "usage: model_run STIM_DIR [--settle N] [--samples N] [--channel C]... [--trace C]\n"
-            "       [--tim-kp-add N] [--tim-ki-gap N] [--mu-add N] [--car-preset 0|1|2]\n"
+            "       [--tim-kp-add N] [--tim-ki-gap N] [--mu-add N] [--car-preset 0|1|2|3]\n"
             "       [--offload-shift N] [--sweep 0|1] [--set WORD=VALUE]...");
     return options;
 }
@@ -90,8 +95,8 @@ static void adjust(ChannelConfig &config, const Options &options)
     uint32_t &tim = config.words[CFG_TIM_GAIN];
     const int kp = (int)field(tim, 4, 0) + options.tim_kp_add;
     const int ki = options.tim_ki_gap >= 0 ? kp + options.tim_ki_gap : (int)field(tim, 12, 8) + options.tim_kp_add;
-    const int kp_lock = (int)field(tim, 20, 16) + options.tim_kp_add;
-    const int ki_lock = (int)field(tim, 28, 24) + options.tim_kp_add;
+    const int kp_lock = kp + kTimLockKpAdd;
+    const int ki_lock = kp_lock + kTimLockKiGap;
     tim = (uint32_t)kp | ((uint32_t)ki << 8) | ((uint32_t)kp_lock << 16) | ((uint32_t)ki_lock << 24);
 
     uint32_t &adapt = config.words[CFG_ADAPT];
@@ -166,9 +171,15 @@ int main(int argc, char **argv)
             const double seconds =
                 std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
 
-            if (channel.index == options.trace)
+            if (channel.index == options.trace) {
                 for (size_t n = 0; n < beats.size(); ++n)
                     printf("beat %zu %s\n", n, beats[n].str().c_str());
+                for (size_t n = 0; n < model.history().size(); n += 256) {
+                    const ChannelStatus &entry = model.history()[n];
+                    printf("status %zu state %u mer %.2f car_freq %d\n", n, entry.state & 7, entry.mer / 256.0,
+                           (int32_t)entry.car_freq);
+                }
+            }
 
             // Lock time, and the first block of 1,024 symbols from which every
             // block mean of the timing integrator stays within 10 % of the last

@@ -21,8 +21,8 @@ static int code_of(const Slot &slot)
 
 static int64_t band_average(int64_t average, const cplx &edge)
 {
-    const int64_t power = (int64_t)rnd_w(mag2(edge), rules::kBandInShift);
-    return usat(average + asr(power - average, rules::kBandAvgShift), rules::kBandWidth);
+    const int64_t power = usat((int64_t)rnd_w(mag2(edge), rules::kBandInShift), rules::kBandWidth);
+    return average + asr(power - average, rules::kBandAvgShift);
 }
 
 Gate Agc::detect(const Slot &slot, const cplx &z_mid, const cplx &z_on)

@@ -3,6 +3,7 @@
 // =============================================================================
 #include "tqm_car.h"
 
+#include <algorithm>
 #include <cmath>
 
 #include "tqm_const.h"
@@ -112,13 +113,13 @@ static int64_t sign_of(int64_t x)
 }
 
 // Reduced-constellation radius and gain per constellation code
-static const int64_t kReducedRadius[5] = {14, 30, 86, 158, 422};
-static const int64_t kReducedGain[5] = {3, 5, 24, 36, 181};
+static const int64_t kReducedRadius[5] = {14, 30, 86, 158, 282};
+static const int64_t kReducedGain[5] = {3, 5, 24, 36, 21};
 
 void Carrier::update(const cplx &y, const cplx &a, const cplx &e)
 {
     const Slot &slot = *slot_;
-    const int code = slot.cfg->qam();
+    const int code = std::min(slot.cfg->qam(), 4);
 
     pd_ = 0;
     if (slot.mode.car_mode == CAR_DD) {
@@ -128,26 +129,40 @@ void Carrier::update(const cplx &y, const cplx &a, const cplx &e)
             pd_ = rsat(kReducedGain[code] * (y.q * sign_of(y.i) - y.i * sign_of(y.q)), 3, 16);
     }
 
+    // LOCKED and WARM double the natural frequency of the configured preset
+    const int state = slot.mode.state;
+    const bool tracking = state == SUP_LOCKED || state == SUP_WARM;
     const uint32_t gain = slot.cfg->words[CFG_CAR_GAIN];
     const int64_t kp_mant = field(gain, 7, 0);
-    const int kp_shift = (int)field(gain, 12, 8);
     const int64_t ki_mant = field(gain, 23, 16);
-    const int ki_shift = (int)field(gain, 28, 24);
+    const bool fd_mode = slot.mode.car_mode == CAR_FD;
+    const int kp_add = fd_mode ? rules::kFdKpMore[code] : tracking ? -rules::kLockKpLess : 0;
+    const int ki_add = fd_mode ? rules::kFdKiMore[code] : tracking ? -rules::kLockKiLess : 0;
+    const int kp_shift = std::max<int>(0, (int)field(gain, 12, 8) + kp_add);
+    const int ki_shift = std::max<int>(0, (int)field(gain, 28, 24) + ki_add);
+
+    // Frequency aid from the detector state read with the context
+    const FdState &fd_read = ctx_.fd;
+    const bool aid = rules::kFdAidShift[code] != 0 && state == SUP_ACQUIRE && fd_mode &&
+                     fd_read.coh < rules::kFdAidEnd * rules::kFdLock[code];
+    const int64_t fd_term = aid ? sat(fd_read.freq, 16) * ((int64_t)1 << (16 - rules::kFdAidShift[code])) : 0;
 
     // Frequency detector, cleared outside CAR_FD
     const bool fd_clear = slot.init || slot.mode.car_mode != CAR_FD;
     fd_ = fd_update(ctx_.fd, y, code, fd_clear, freeze_);
-    const int64_t fd_term = asr(fd_.err * ((int64_t)1 << 16), rules::kFdLoopShift);
 
-    // Loop filter, and the slope that a held CAR_DD slot coasts on
+    // Loop filter, with the slope of a third-order loop in LOCKED and WARM
     int64_t i2 = i1_, p = 0;
+    const bool third = tracking && slot.mode.car_mode == CAR_DD;
     if (!hold_) {
-        i2 = swrap(i1_ + rnd(256 * ki_mant * pd_, ki_shift) + fd_term, 32);
+        const int64_t k = rnd(256 * ki_mant * pd_, ki_shift);
+        i2 = swrap(i1_ + k + fd_term + (third ? ctx_.slope : 0), 32);
         p = rnd(256 * kp_mant * pd_, kp_shift);
-        const int64_t step = swrap(i2 - i1_, 32);
-        ctx_.slope = sat(ctx_.slope + asr(step - ctx_.slope, rules::kSlopeShift), rules::kSlopeWidth);
-    } else if (slot.mode.car_mode == CAR_DD) {
+        ctx_.slope = third ? sat(ctx_.slope + asr(k, rules::kSlopeShift), rules::kSlopeWidth) : 0;
+    } else if (tracking) {
         i2 = swrap(i1_ + ctx_.slope, 32);
+    } else {
+        ctx_.slope = 0;
     }
 
     // Phase-jump detector on the raw error, cleared outside CAR_DD

@@ -77,6 +77,7 @@ public:
     int64_t coarse_freq() const { return swrap(rnd(f1_, 8) + sweep_off_, 24); }
     int64_t car_freq() const { return i1_; }
     bool fd_lock() const { return fd_.lock; }
+    bool sweep_expired() const { return sweep_.expired(); }
     bool phase_jump() const { return jump_.jump; }
     bool phase_dir() const { return jump_.dir; }
     const SweepEntry &sweep() const { return sweep_.entry(); }

@@ -126,6 +126,8 @@ Beat Channel::issue()
     inputs.tap_energy = eq_.tap_energy();
     inputs.cma_cost = eq_.cma_cost();
     inputs.band_ok = agc_.band_ok();
+    inputs.fd_lock = car_.fd_lock();
+    inputs.expired = car_.sweep_expired();
     inputs.phase_jump = car_.phase_jump();
     inputs.phase_dir = car_.phase_dir();
     inputs.saved_valid = saved_valid_;

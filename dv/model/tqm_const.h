@@ -51,9 +51,16 @@ namespace rules {
 // -----------------------------------------------------------------------------
 // Sequencer
 // -----------------------------------------------------------------------------
-constexpr int64_t kBelowRun          = 256;      // low-error symbols, ACQUIRE to TRACK
 constexpr int64_t kTimeoutUnit       = 256;      // symbols per track_timeout
-constexpr int64_t kWarmSettle        = 1024;     // WARM symbols before a lock
+constexpr int64_t kHandOverTime      = 2048;     // ACQUIRE symbols before TRACK
+constexpr int64_t kHandOverMargin    = 768;      // 3 dB below lock_mer
+constexpr int64_t kDfeDelay          = 2000;     // TRACK symbols before the DFE
+constexpr int64_t kFineAcquire       = 2048;     // ACQUIRE symbols before the fine step
+constexpr int64_t kFineTrack         = 3000;     // TRACK symbols before the fine step
+constexpr int64_t kFineStepAdd       = 2;        // added to every step shift
+constexpr int64_t kWarmHold          = 512;      // WARM symbols of EQ_HOLD and CAR_FD
+constexpr int64_t kWarmSettle        = 1536;     // WARM symbols before a lock
+constexpr int64_t kTrackFail         = 3072;     // TRACK symbols before a window can fail it
 constexpr int64_t kDivergeRun        = 256;      // symbols of a divergence run
 constexpr int64_t kTapEnergyHigh     = 16384;
 constexpr int64_t kTapEnergyLow      = 256;
@@ -72,10 +79,10 @@ constexpr int64_t kFdPowerReset      = (int64_t)1 << 24;
 constexpr int64_t kFdGainReset       = 32268;
 constexpr int64_t kFdShiftReset      = 15;
 
-// fd_err enters the loop integrator as fd_err 2^16 / 2^kFdLoopShift. A larger
-// gain lets the self-noise of the 16-symbol F average through to the phase
-// loop, and acquisition at zero offset suffers from a shift of 14 down.
-constexpr int kFdLoopShift           = 16;
+// Frequency aid shift a_f, 0 where the detector takes no part in acquisition,
+// and the coherence factor that ends the aid
+constexpr int kFdAidShift[5]         = {10, 0, 10, 0, 10};
+constexpr int64_t kFdAidEnd          = 2;
 
 // Ring radius T_f, gain g_f and lock threshold K_f per constellation code
 constexpr int64_t kFdRing[5]         = {23488102, 25165824, 26364197, 25779625, 27830441};
@@ -118,6 +125,10 @@ constexpr int64_t kJumpFloor         = 64;
 // Carrier slope and band-edge check
 // -----------------------------------------------------------------------------
 constexpr int kSlopeShift            = 6;
+constexpr int kLockKpLess           = 1;        // kp_shift less in LOCKED and WARM
+constexpr int kLockKiLess           = 2;        // ki_shift less in LOCKED and WARM
+constexpr int kFdKpMore[5]           = {0, 0, 0, 2, 0};  // kp_shift more in CAR_FD
+constexpr int kFdKiMore[5]           = {0, 0, 0, 4, 0};  // ki_shift more in CAR_FD
 constexpr int kSlopeWidth            = 24;
 constexpr int kBandInShift           = 8;        // rnd of the edge power
 constexpr int kBandAvgShift          = 8;        // Bhi and Blo averages

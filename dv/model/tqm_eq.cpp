@@ -63,8 +63,9 @@ void Equalizer::filter(const Slot &slot, bool freeze, const cplx &mid, const cpl
     const bool apply_ffe = !fresh && ctx_.upd_en && (ctx_.upd_mode == EQ_CMA || ctx_.upd_mode == EQ_LMS);
     const bool apply_dfe = !fresh && ctx_.upd_en && ctx_.upd_mode == EQ_LMS && ctx_.upd_dfe;
     const uint32_t adapt = slot.cfg->words[CFG_ADAPT];
-    const int s = ctx_.upd_mode == EQ_LMS ? (int)field(adapt, 9, 5) : (int)field(adapt, 4, 0);
-    const int s_d = (int)field(adapt, 14, 10);
+    const int fine = ctx_.upd_fine ? (int)rules::kFineStepAdd : 0;
+    const int s = (ctx_.upd_mode == EQ_LMS ? (int)field(adapt, 9, 5) : (int)field(adapt, 4, 0)) + fine;
+    const int s_d = (int)field(adapt, 14, 10) + fine;
 
     if (apply_ffe) {
         for (int i = 0; i < kFfeTaps; ++i) {
@@ -139,6 +140,7 @@ void Equalizer::finish(const cplx &dec, const cplx &err_ffe, const cplx &err_dfe
     ctx_.upd_mode = slot.mode.eq_mode;
     ctx_.upd_dfe = slot.mode.dfe_on;
     ctx_.upd_en = !freeze_;
+    ctx_.upd_fine = slot.mode.fine;
     ctx_.dec_new = dec;
     ctx_.xline = x_;
     ctx_.dline = a_;

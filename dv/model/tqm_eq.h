@@ -30,6 +30,7 @@ struct EqContext {
     cplx err_ffe;
     bool upd_dfe = false;
     bool upd_en = false;
+    bool upd_fine = false;
     int upd_mode = 0;
     cplx dec_new;
     std::array<cplx, kDfeTaps> dline{};

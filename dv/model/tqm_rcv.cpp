@@ -93,8 +93,8 @@ int64_t SweepControl::update(int state, bool fd_lock, const ChannelConfig &confi
         e.count = std::min(e.count + (fd_lock ? kSweepStepLocked : kSweepStepUnlocked), kSweepCountMax);
     }
 
-    const bool advance = state == SUP_COLD || e.pass || (acquire && dwell != 0 && e.count >= kSweepDwellUnit * dwell);
-    if (advance) {
+    expired_ = acquire && dwell != 0 && e.count >= kSweepDwellUnit * dwell;
+    if (state == SUP_COLD || e.pass) {
         if (e.seen && !e.good)
             e.skip |= 1u << e.pos;
 

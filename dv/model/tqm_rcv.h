@@ -59,8 +59,12 @@ public:
 
     const SweepEntry &entry() const { return entry_; }
 
+    // Dwell expiry in ACQUIRE, which leads the sequencer to COLD
+    bool expired() const { return expired_; }
+
 private:
     SweepEntry entry_;
+    bool expired_ = false;
 };
 
 // -----------------------------------------------------------------------------

@@ -18,6 +18,7 @@ struct Mode {
     int eq_mode = 0;
     bool dfe_on = false;
     int car_mode = 0;
+    bool fine = false;
     bool freeze = false;
     bool reseed = false;
 };

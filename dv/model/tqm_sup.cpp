@@ -13,26 +13,36 @@ namespace tqm {
 
 using namespace rules;
 
-Mode modes_of(int state)
+Mode modes_of(int state, int64_t timer)
 {
     Mode mode;
     mode.state = state;
     switch (state) {
     case SUP_ACQUIRE:
         mode.eq_mode = EQ_CMA;
-        mode.dfe_on = false;
         mode.car_mode = CAR_FD;
+        mode.fine = timer >= kFineAcquire;
         break;
     case SUP_TRACK:
+        mode.eq_mode = EQ_LMS;
+        mode.dfe_on = timer >= kDfeDelay;
+        mode.car_mode = CAR_DD;
+        mode.fine = timer >= kFineTrack;
+        break;
     case SUP_LOCKED:
-    case SUP_WARM:
         mode.eq_mode = EQ_LMS;
         mode.dfe_on = true;
         mode.car_mode = CAR_DD;
+        mode.fine = true;
+        break;
+    case SUP_WARM:
+        mode.eq_mode = timer >= kWarmHold ? EQ_LMS : EQ_HOLD;
+        mode.dfe_on = true;
+        mode.car_mode = timer >= kWarmHold ? CAR_DD : CAR_FD;
+        mode.fine = true;
         break;
     default:
         mode.eq_mode = EQ_HOLD;
-        mode.dfe_on = false;
         mode.car_mode = CAR_HOLD;
         break;
     }
@@ -42,7 +52,7 @@ Mode modes_of(int state)
 NextModes Sequencer::restart_modes()
 {
     NextModes next;
-    next.mode = modes_of(SUP_ACQUIRE);
+    next.mode = modes_of(SUP_ACQUIRE, 0);
     return next;
 }
 
@@ -60,15 +70,14 @@ int Sequencer::decide(int s, const Slot &slot, const SupInputs &in, bool diverge
 {
     const ChannelConfig &cfg = *slot.cfg;
     const int64_t lock_mer = field(cfg.words[CFG_LOCK_MER], 15, 0);
-    const int64_t acq_err = field(cfg.words[CFG_LOCK_ERR], 15, 0);
     const int64_t loss_err = field(cfg.words[CFG_LOCK_ERR], 31, 16);
     const int64_t track_timeout = field(cfg.words[CFG_TIMEOUT], 15, 0);
+    const int code = std::min(cfg.qam(), 4);
 
     const SlcMetrics &m = in.slc;
     const bool window_locks = m.mer_new && (uint64_t)m.mer_db >= (uint64_t)lock_mer;
     const int64_t timer = ctx_.timer + 1;
     const bool timed_out = track_timeout != 0 && timer >= kTimeoutUnit * track_timeout;
-    int64_t below = 0;
     int next = s;
 
     if (!in.enabled) {
@@ -83,16 +92,18 @@ int Sequencer::decide(int s, const Slot &slot, const SupInputs &in, bool diverge
             break;
 
         case SUP_ACQUIRE:
-            if ((uint64_t)m.err_short < (uint64_t)acq_err) {
-                below = ctx_.below + 1;
-                if (below >= kBelowRun)
-                    next = SUP_TRACK;
-            }
+            if (in.expired)
+                next = SUP_COLD;
+            else if ((in.fd_lock || kFdAidShift[code] == 0) && timer >= kHandOverTime &&
+                     (uint64_t)m.mer_db + kHandOverMargin >= (uint64_t)lock_mer)
+                next = SUP_TRACK;
             break;
 
         case SUP_TRACK:
             if (window_locks)
                 next = in.band_ok ? SUP_LOCKED : SUP_COLD;
+            else if (m.mer_new && timer >= kTrackFail)
+                next = SUP_ACQUIRE;
             else if (timed_out)
                 next = SUP_COLD;
             break;
@@ -103,8 +114,8 @@ int Sequencer::decide(int s, const Slot &slot, const SupInputs &in, bool diverge
             break;
 
         case SUP_WARM:
-            if (window_locks && ctx_.timer >= kWarmSettle && in.band_ok)
-                next = SUP_LOCKED;
+            if (window_locks && timer >= kWarmSettle)
+                next = in.band_ok ? SUP_LOCKED : SUP_COLD;
             else if (timed_out)
                 next = SUP_COLD;
             break;
@@ -120,9 +131,7 @@ int Sequencer::decide(int s, const Slot &slot, const SupInputs &in, bool diverge
     events_.warm = next == SUP_WARM && s != SUP_WARM;
     events_.cold = next == SUP_COLD && s != SUP_COLD;
 
-    // Counts survive only while the state that uses them stays
-    ctx_.below = (next == s && s == SUP_ACQUIRE) ? below : 0;
-    ctx_.timer = (next == s && (s == SUP_TRACK || s == SUP_WARM)) ? timer : 0;
+    ctx_.timer = next == s && (s == SUP_ACQUIRE || s == SUP_TRACK || s == SUP_WARM) ? timer : 0;
     return next;
 }
 
@@ -144,7 +153,7 @@ NextModes Sequencer::step(const Slot &slot, const SupInputs &in)
     int s = slot.mode.state;
     if (s > SUP_COLD) {
         s = SUP_ACQUIRE;
-        ctx_.below = 0;
+        ctx_.timer = 0;
     }
 
     // Divergence run over the active states
@@ -170,7 +179,7 @@ NextModes Sequencer::step(const Slot &slot, const SupInputs &in)
     events_.phase_dir = in.phase_dir;
 
     NextModes modes;
-    modes.mode = modes_of(next);
+    modes.mode = modes_of(next, ctx_.timer);
     modes.mode.freeze = ctx_.hold > 0;
     modes.mode.reseed = reseed;
     modes.save = s == SUP_LOCKED && next == SUP_LOCKED && in.slc.mer_new &&

@@ -13,7 +13,6 @@
 namespace tqm {
 
 struct SupContext {
-    int64_t below = 0;
     int64_t timer = 0;
     int64_t hold = 0;
     int64_t div = 0;
@@ -27,6 +26,8 @@ struct SupInputs {
     int64_t tap_energy = 0;
     int64_t cma_cost = 0;
     bool band_ok = true;
+    bool fd_lock = false;
+    bool expired = false;
     bool phase_jump = false;
     bool phase_dir = false;
     bool saved_valid = false;
@@ -52,7 +53,7 @@ struct SupEvents {
     bool phase_dir = false;
 };
 
-Mode modes_of(int state);
+Mode modes_of(int state, int64_t timer);
 
 class Sequencer {
 public:
