@@ -187,21 +187,24 @@ the state word read at TCarRd, that is from the ``freq`` field F and the
 
   I2 = swrap(I1 + rnd(256 ki_mant pd, ki_shift) + sat(F, 16) 2^(16 - a_f), 32)
 
-while C < 2 K_f, and without the F term from then on. The aid shift a_f is
-10 for 16-, 64- and 256-QAM. An integrator in cycles per symbol at 2^-32
-then moves by df 2^-10 per symbol, a time constant of 1,024 symbols against
-the 16-symbol average of F, so the aid is stable and pulls in an offset of
-4% of the symbol rate within about 5 time constants.
+while C < K_f, and without the F term from then on. The aid shift a_f is
+10 for 16- and 64-QAM and 11 for 256-QAM. An integrator in cycles per
+symbol at 2^-32 then moves by df 2^-a_f per symbol, a time constant of
+1,024 or 2,048 symbols against the 16-symbol average of F, so the aid is
+stable and pulls in the offset of up to 2% of the symbol rate that the
+sweep leaves well within the dwell of a position.
 
 The aid is withheld near lock because the detector is a poor fine
 estimator. With the aid closed on a clean 256-QAM signal at 31.4 dB, the
-frequency error has a standard deviation of 0.0045 cycles per symbol, far
-beyond what the decision-directed loop pulls in. The limit lies at half of
-the clean value of C, not higher, because the ring test drops points near
-the ring after the normalization (which is accurate to 3% in power) and C
-settles near 0.6 of its tabled value. With a limit of 3 K_f the aid never
-ended at zero offset, and only 4 of the 16 channels of the 256-QAM CI case
-locked within its 8,000 symbols.
+frequency error has a standard deviation of 0.0045 cycles per symbol at
+a_f = 10, far beyond what the decision-directed loop pulls in. The limit
+lies at a quarter of the clean value of C, where ``fd_lock`` also counts,
+because the ring test drops points near the ring after the normalization
+(which is accurate to 3% in power) and C settles near 0.6 of its tabled
+value. With a limit of 3 K_f and a_f = 10 the aid never ended at zero
+offset, and only 4 of the 16 channels of the 256-QAM CI case locked within
+its 8,000 symbols. The longer time constant at 256-QAM halves the frequency
+noise that the aid adds before C has risen.
 
 At 32- and 128-QAM the detector takes no part in acquisition: the loop
 gets no aid and the hand-over does not wait for ``fd_lock``. The
@@ -332,7 +335,7 @@ that of the channel's previous symbol.
 Default Sweep
 ^^^^^^^^^^^^^
 
-The detector with its frequency aid pulls in an offset of 4% of the symbol
+The detector with its frequency aid pulls in an offset of 2% of the symbol
 rate from any position, so the step is 4% of the symbol rate and the range
 16%, and the positions 0, +-4, +-8, +-12 and +-16% leave at most 2% for the
 aid at any offset within +-18%. The following table gives the defaults.

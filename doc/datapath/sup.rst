@@ -183,20 +183,20 @@ within 400 ppm of the nominal symbol rate, the first sweep position is the
 right one. A channel then reaches LOCKED in its first attempt, so the lock
 time from a cold start is the ACQUIRE time up to the hand-over plus the
 TRACK time up to the first window at the lock MER. The ACQUIRE time is
-bounded by the frequency detector's lock run, the 2,048-symbol minimum and,
-at 256-QAM, by the CMA step change at 4,096 symbols. The following table
+bounded by the 2,048-symbol minimum and, at 16-, 64- and 256-QAM, by the
+frequency detector's lock run. The following table
 gives the bound for each constellation, counted in symbols from the
 channel's first symbol in ACQUIRE to the first symbol with the state
-LOCKED. The bound of the cross constellations is the single-attempt limit
-of 16,384 symbols of ACQUIRE and 8,192 of TRACK.
+LOCKED. At 32- and 128-QAM the hand-over does not wait for the detector,
+so their bounds follow from the same terms as those of 16- and 64-QAM.
 
 =========  ====  ================
 Code       M     Lock time bound
 =========  ====  ================
 0          16    8,192
-1          32    24,576
+1          32    8,192
 2          64    12,288
-3          128   24,576
+3          128   12,288
 4          256   16,384
 =========  ====  ================
 

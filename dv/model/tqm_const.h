@@ -81,8 +81,8 @@ constexpr int64_t kFdShiftReset      = 15;
 
 // Frequency aid shift a_f, 0 where the detector takes no part in acquisition,
 // and the coherence factor that ends the aid
-constexpr int kFdAidShift[5]         = {10, 0, 10, 0, 10};
-constexpr int64_t kFdAidEnd          = 2;
+constexpr int kFdAidShift[5]         = {10, 0, 10, 0, 11};
+constexpr int64_t kFdAidEnd          = 1;
 
 // Ring radius T_f, gain g_f and lock threshold K_f per constellation code
 constexpr int64_t kFdRing[5]         = {23488102, 25165824, 26364197, 25779625, 27830441};
