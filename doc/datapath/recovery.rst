@@ -505,8 +505,8 @@ mode, which covers the CMA step of ACQUIRE as well. The equalizer applies
 the ``fine`` bit of the symbol whose error it applies, in the same way as
 the update mode. A lock window may include symbols of ACQUIRE, because the
 reduced loop already holds the phase at the hand-over. A window that ends
-in TRACK below the lock MER with t >= 3072 leads back to ACQUIRE, as the
-sequencer chapter describes.
+in TRACK below the lock MER with t >= 3072 (4096 at 256-QAM) leads back to
+ACQUIRE, as the sequencer chapter describes.
 
 Carrier Loop Gains
 ^^^^^^^^^^^^^^^^^^

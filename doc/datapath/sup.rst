@@ -66,8 +66,8 @@ and the new counts are:
   required. The recovery chapter gives the reasons.
 * TRACK: s' = LOCKED when ``mer_new`` is set and ``mer_db`` >= ``lock_mer``
   (event ``lock``). Otherwise s' = ACQUIRE when ``mer_new`` is set and
-  t >= 3072, or when ``track_timeout`` is not zero and t has reached
-  256 ``track_timeout``.
+  t >= 3072 (t >= 4096 at 256-QAM), or when ``track_timeout`` is not zero
+  and t has reached 256 ``track_timeout``.
 * LOCKED: s' = ACQUIRE when ``err_short`` > ``loss_err`` or ``gate.loss``
   is set (event ``lock_loss``).
 
@@ -78,7 +78,11 @@ slots as in any other.
 
 A window of 1,024 symbols that ends in TRACK below the lock MER sends the
 channel back to ACQUIRE once t >= 3072, which is the first window that
-starts after the DFE has joined. A channel that enters TRACK with a rotated
+starts after the DFE has joined. At 256-QAM the limit is t >= 4096, the
+first window that starts after the step change at t = 3000, because LMS
+reaches the lock MER only with the smaller step. With 3072 at 256-QAM one
+channel of the CI case failed two attempts and locked after 18,433 symbols,
+and with 4096 at 128-QAM one channel locked after 15,361. A channel that enters TRACK with a rotated
 or unconverged output otherwise settles in a false decision-directed
 equilibrium at the MER of an output without phase structure,
 10 log10(1.5 Es), which lies within 3 dB of the lock MER for every

@@ -102,7 +102,7 @@ int Sequencer::decide(int s, const Slot &slot, const SupInputs &in, bool diverge
         case SUP_TRACK:
             if (window_locks)
                 next = in.band_ok ? SUP_LOCKED : SUP_COLD;
-            else if (m.mer_new && timer >= kTrackFail)
+            else if (m.mer_new && timer >= kTrackFail[code])
                 next = SUP_ACQUIRE;
             else if (timed_out)
                 next = SUP_COLD;
