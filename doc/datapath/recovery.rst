@@ -456,8 +456,8 @@ Sequencer Recovery
 ~~~~~~~~~~~~~~~~~~
 
 The sequencer enters WARM and COLD as described below. The rules replace the
-LOCKED and TRACK exits of the sequencer chapter and add the WARM and COLD
-rows. The following table gives the modes and exits of the recovery states.
+LOCKED and TRACK exits, the events and the ``first`` flag of the sequencer
+chapter and add the WARM and COLD rows. The following table gives the modes and exits of the recovery states.
 
 ===========  ==========  ========  ==========  ===========================================
 State        Equalizer   DFE       Carrier     Leaves when
@@ -526,10 +526,10 @@ CAR_DD in LOCKED and WARM            -1              -2              0.03
 ===================================  ==============  ==============  =========
 
 The shifts are limited at 0. Halving the proportional shift and quartering
-the integral one doubles w_n T and keeps the damping, within 1% of the
-preset for 0.03 of the carrier table. The loop is of second order in
-ACQUIRE and TRACK, and of third order in LOCKED and WARM, through the slope
-S of the DCO Slope section. A third-order loop turns unstable at the low
+the integral one doubles w_n T and keeps the damping, and the mantissas lie
+within 2% of those of the preset for 0.03 of the carrier table. The loop is
+of second order in ACQUIRE and TRACK, and of third order in LOCKED and WARM,
+through the slope S of the DCO Slope section. A third-order loop turns unstable at the low
 detector gain of an equalizer that is not yet converged, and a second-order
 loop of w_n T = 0.03 or more in TRACK wanders off at 256-QAM through
 decision noise.
