@@ -76,18 +76,20 @@ comparisons are unsigned. ``timer`` is written back as t while the state
 stays the same, and as 0 when it changes. The count advances in frozen
 slots as in any other.
 
-A window of 1,024 symbols that ends in TRACK below the lock MER sends the
-channel back to ACQUIRE once t >= 3072, which is the first window that
-starts after the DFE has joined. At 256-QAM the limit is t >= 4096, the
-first window that starts after the step change at t = 3000, because LMS
-reaches the lock MER only with the smaller step. With 3072 at 256-QAM one
-channel of the CI case failed two attempts and locked after 18,433 symbols,
-and with 4096 at 128-QAM one channel locked after 15,361. A channel that enters TRACK with a rotated
-or unconverged output otherwise settles in a false decision-directed
-equilibrium at the MER of an output without phase structure,
-10 log10(1.5 Es), which lies within 3 dB of the lock MER for every
-constellation and holds the channel until the timeout. The exit keeps the
-equalizer, the carrier context and the sweep position.
+A channel that enters TRACK with a rotated or unconverged output settles in
+a false decision-directed equilibrium at the MER of an output without phase
+structure, 10 log10(1.5 Es), which lies within 3 dB of the lock MER for
+every constellation. Without a further exit it stays there until the
+timeout. A window of 1,024 symbols that ends in TRACK below the lock MER
+therefore sends the channel back to ACQUIRE once t >= 3072, the first
+window that starts after the DFE has joined. The exit keeps the equalizer,
+the carrier context and the sweep position.
+
+At 256-QAM the limit is t >= 4096, the first window that starts after the
+step change at t = 3000, because LMS reaches the lock MER only with the
+smaller step. With 3072 at 256-QAM one channel of the CI case failed two
+attempts and locked after 18,433 symbols, and with 4096 at 128-QAM one
+channel of the 20,000-symbol case locked after 15,361.
 
 Next Modes
 ~~~~~~~~~~
