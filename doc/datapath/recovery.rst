@@ -472,8 +472,9 @@ TRACK        EQ_LMS      delayed   CAR_DD      lock, to LOCKED, or a window belo
 LOCKED       EQ_LMS      on        CAR_DD      loss of lock or signal, to WARM when
                                                saved-valid and to COLD otherwise, or
                                                divergence, to COLD
-WARM         EQ_HOLD,    on        CAR_FD,     lock, to LOCKED, or timeout or
-             then LMS              then DD     divergence, to COLD
+WARM         EQ_HOLD,    on        CAR_FD,     lock, to LOCKED, or a window below
+             then LMS              then DD     the lock MER, timeout or divergence,
+                                               to COLD
 COLD         EQ_HOLD     off       CAR_HOLD    after one symbol, to ACQUIRE
 ===========  ==========  ========  ==========  ===========================================
 
@@ -560,8 +561,12 @@ frequency aid, which applies in ACQUIRE only. From t = 512 it runs LMS with
 the DFE at a quarter of the preset step and the decision-directed loop.
 WARM leads to LOCKED when ``mer_new`` is set, ``mer_db`` >= ``lock_mer``,
 t >= 1536 and the band-edge check passes, so the closing window lies wholly
-after the hand-over to LMS. It leads to COLD when ``track_timeout`` is not
-zero and t reaches 256 ``track_timeout``.
+after the hand-over to LMS. It leads to COLD when a window ends below the
+lock MER with t >= 2560, the second chance, or when ``track_timeout`` is not
+zero and t reaches 256 ``track_timeout``. After a dropout with a new symbol
+timing the restored coefficients can leave 256-QAM at 7 MBd near 22 dB for
+the whole timeout, and the early exit cut the relock time of that channel
+of the dropout case from 15,361 to 5,829 symbols after the loss.
 
 A symbol in COLD carries ``init`` (context unit), so every unit takes its
 reset context and the saved-valid flag is cleared. The sweep control moves to
@@ -629,8 +634,9 @@ about 40 symbols. Loss of lock is thus declared well within the required
 
 A warm reacquisition needs 512 symbols in CAR_FD and one complete MER window
 after them, at most 2,560 symbols with t >= 1536, which is well
-within the required 20,000 symbols. The WARM timeout of 8,192 symbols bounds
-a failed attempt.
+within the required 20,000 symbols. A failed attempt ends at the latest
+with the window that closes before t = 3584, and the cold reacquisition
+that follows has the lock time bound of the sequencer chapter.
 
 Impulse Freeze
 ^^^^^^^^^^^^^^

@@ -60,6 +60,7 @@ constexpr int64_t kFineTrack         = 3000;     // TRACK symbols before the fin
 constexpr int64_t kFineStepAdd       = 2;        // added to every step shift
 constexpr int64_t kWarmHold          = 512;      // WARM symbols of EQ_HOLD and CAR_FD
 constexpr int64_t kWarmSettle        = 1536;     // WARM symbols before a lock
+constexpr int64_t kWarmFail          = 2560;     // WARM symbols before a window can fail it
 constexpr int64_t kTrackFail[5]      = {3072, 3072, 3072, 3072, 4096};  // TRACK symbols before a window can fail it
 constexpr int64_t kDivergeRun        = 256;      // symbols of a divergence run
 constexpr int64_t kTapEnergyHigh     = 16384;

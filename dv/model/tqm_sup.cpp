@@ -116,6 +116,8 @@ int Sequencer::decide(int s, const Slot &slot, const SupInputs &in, bool diverge
         case SUP_WARM:
             if (window_locks && timer >= kWarmSettle)
                 next = in.band_ok ? SUP_LOCKED : SUP_COLD;
+            else if (m.mer_new && timer >= kWarmFail)
+                next = SUP_COLD;
             else if (timed_out)
                 next = SUP_COLD;
             break;
