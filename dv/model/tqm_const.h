@@ -61,7 +61,10 @@ constexpr int64_t kFineStepAdd       = 2;        // added to every step shift
 constexpr int64_t kWarmHold          = 512;      // WARM symbols of EQ_HOLD and CAR_FD
 constexpr int64_t kWarmSettle        = 1536;     // WARM symbols before a lock
 constexpr int64_t kWarmFail          = 2560;     // WARM symbols before a window can fail it
-constexpr int64_t kTrackFail[5]      = {3072, 3072, 3072, 3072, 4096};  // TRACK symbols before a window can fail it
+
+// TRACK symbols before a window can fail it, per constellation code
+constexpr int64_t kTrackFail[5]      = {3072, 3072, 3072, 3072, 4096};
+
 constexpr int64_t kDivergeRun        = 256;      // symbols of a divergence run
 constexpr int64_t kTapEnergyHigh     = 16384;
 constexpr int64_t kTapEnergyLow      = 256;
@@ -123,13 +126,17 @@ constexpr int64_t kJumpMagFactor     = 2;        // threshold 2 M'
 constexpr int64_t kJumpFloor         = 64;
 
 // -----------------------------------------------------------------------------
+// Carrier loop shifts
+// -----------------------------------------------------------------------------
+constexpr int kLockKpLess            = 1;        // kp_shift less in LOCKED and WARM
+constexpr int kLockKiLess            = 2;        // ki_shift less in LOCKED and WARM
+constexpr int kFdKpMore[5]           = {0, 0, 0, 2, 0};     // kp_shift more in CAR_FD
+constexpr int kFdKiMore[5]           = {0, 0, 0, 4, 0};     // ki_shift more in CAR_FD
+
+// -----------------------------------------------------------------------------
 // Carrier slope and band-edge check
 // -----------------------------------------------------------------------------
 constexpr int kSlopeShift            = 6;
-constexpr int kLockKpLess           = 1;        // kp_shift less in LOCKED and WARM
-constexpr int kLockKiLess           = 2;        // ki_shift less in LOCKED and WARM
-constexpr int kFdKpMore[5]           = {0, 0, 0, 2, 0};  // kp_shift more in CAR_FD
-constexpr int kFdKiMore[5]           = {0, 0, 0, 4, 0};  // ki_shift more in CAR_FD
 constexpr int kSlopeWidth            = 24;
 constexpr int kBandInShift           = 8;        // rnd of the edge power
 constexpr int kBandAvgShift          = 8;        // Bhi and Blo averages
