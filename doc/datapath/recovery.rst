@@ -493,10 +493,10 @@ decision-directed LMS, which at 256-QAM otherwise settles near 22 dB and
 never reaches the lock MER. A short error below its level cannot serve
 instead, because its 32-symbol average follows the jitter of the reduced
 loop. From t = 2048 on, ACQUIRE runs CMA at a quarter of the preset step,
-which lifts the CMA output at 256-QAM to about 24.5 dB of MER, just above
-the hand-over level. With the smaller step from t = 4096, 3 of the 16
-channels of the 256-QAM CI case handed over too late to lock within its
-8,000 symbols.
+which lifts the CMA output at 256-QAM just above the hand-over level of
+24 dB. With the smaller step from t = 4096, 4 of the 16 channels of the
+256-QAM CI case did not lock within its 8,000 symbols, against 2 with the
+step change at t = 2048.
 
 TRACK runs LMS from its first symbol, and the DFE joins at t = 2000
 (``dfe_on`` = (t >= 2000)). At t = 3000 the FFE and DFE step shifts grow
