@@ -2,6 +2,12 @@
 // tb.f : gain control testbench file list
 // =============================================================================
 
+// Arithmetic
+rtl/common/tqm_booth.sv
+rtl/common/tqm_csa.sv
+rtl/common/tqm_mul_cs.sv
+rtl/common/tqm_add_split.sv
+
 rtl/pkg/tqm_pkg.sv
 rtl/if/tqm_slot_if.sv
 rtl/if/tqm_seg_if.sv
