@@ -65,20 +65,36 @@ and the new counts are:
 
 * a disabled channel: s' = OFF
 * OFF: s' = ACQUIRE
-* ACQUIRE: ``timer`` + 1 is formed, and s' = TRACK when ``fd_lock`` is
-  set, the new count is at least 2048 and ``mer_db`` >= ``lock_mer`` - 768
-  (the last window within 3 dB of the lock MER). The recovery chapter gives
-  the reasons.
+* ACQUIRE: s' = TRACK when the new count t is at least 2048,
+  ``mer_db`` >= ``lock_mer`` - 768 (the last window within 3 dB of the lock
+  MER) and ``fd_lock`` is set. At 32- and 128-QAM ``fd_lock`` is not
+  required. The recovery chapter gives the reasons.
 * TRACK: s' = LOCKED when ``mer_new`` is set and ``mer_db`` >= ``lock_mer``
-  (event ``lock``). Otherwise ``timer`` + 1 is formed, and s' = ACQUIRE
-  when ``track_timeout`` is not zero and it has reached
-  256 ``track_timeout``.
+  (event ``lock``). Otherwise s' = ACQUIRE when ``mer_new`` is set and
+  t >= 3072 (t >= 4096 at 256-QAM), or when ``track_timeout`` is not zero
+  and t has reached 256 ``track_timeout``.
 * LOCKED: s' = ACQUIRE when ``err_short`` > ``loss_err`` or ``gate.loss``
   is set (event ``lock_loss``).
 
-All comparisons are unsigned. ``timer`` is written back as the new count
-while the state stays the same, and as 0 when it changes. The count
-advances in frozen slots as in any other.
+The new count is t = ``timer`` + 1, and every test of a count uses t. All
+comparisons are unsigned. ``timer`` is written back as t while the state
+stays the same, and as 0 when it changes. The count advances in frozen
+slots as in any other.
+
+A channel that enters TRACK with a rotated or unconverged output settles in
+a false decision-directed equilibrium at the MER of an output without phase
+structure, 10 log10(1.5 Es), which lies within 3 dB of the lock MER for
+every constellation. Without a further exit it stays there until the
+timeout. A window of 1,024 symbols that ends in TRACK below the lock MER
+therefore sends the channel back to ACQUIRE once t >= 3072, the first
+window that starts after the DFE has joined. The exit keeps the equalizer,
+the carrier context and the sweep position.
+
+At 256-QAM the limit is t >= 4096, the first window that starts after the
+step change at t = 3000, because LMS reaches the lock MER only with the
+smaller step. With 3072 at 256-QAM one channel of the CI case failed two
+attempts and locked after 18,433 symbols, and with 4096 at 128-QAM one
+channel of the 20,000-symbol case locked after 15,361.
 
 Next Modes
 ~~~~~~~~~~
@@ -99,7 +115,7 @@ The unit writes for the next symbol of the channel:
 * ``dfe_on`` = 1 in TRACK only once the new ``timer`` is at least 2000,
   because a DFE that adapts from the first LMS symbol feeds decision
   errors back at 256-QAM
-* ``fine`` = 1 in ACQUIRE once the new ``timer`` is at least 4096, in
+* ``fine`` = 1 in ACQUIRE once the new ``timer`` is at least 2048, in
   TRACK once it is at least 3000, and in LOCKED and WARM. The equalizer
   then adds 2 to every step shift (CMA, FFE and DFE), a quarter of the
   preset step.
@@ -208,20 +224,20 @@ within 400 ppm of the nominal symbol rate, the first sweep position is the
 right one. A channel then reaches LOCKED in its first attempt, so the lock
 time from a cold start is the ACQUIRE time up to the hand-over plus the
 TRACK time up to the first window at the lock MER. The ACQUIRE time is
-bounded by the frequency detector's lock run, the 2,048-symbol minimum and,
-at 256-QAM, by the CMA step change at 4,096 symbols. The following table
+bounded by the 2,048-symbol minimum and, at 16-, 64- and 256-QAM, by the
+frequency detector's lock run. The following table
 gives the bound for each constellation, counted in symbols from the
 channel's first symbol in ACQUIRE to the first symbol with the state
-LOCKED. The bound of the cross constellations is the single-attempt limit
-of 16,384 symbols of ACQUIRE and 8,192 of TRACK.
+LOCKED. At 32- and 128-QAM the hand-over does not wait for the detector,
+so their bounds follow from the same terms as those of 16- and 64-QAM.
 
 =========  ====  ================
 Code       M     Lock time bound
 =========  ====  ================
 0          16    8,192
-1          32    24,576
+1          32    8,192
 2          64    12,288
-3          128   24,576
+3          128   12,288
 4          256   16,384
 =========  ====  ================
 
