@@ -250,9 +250,14 @@ K_d within 0.4 % at the other constellations.
 Loop Filter and DCO
 ~~~~~~~~~~~~~~~~~~~
 
-The loop is proportional plus integral. Its gain fields are taken from
-``cfg.car_lock_gain`` when ``slot.mode.lock_preset`` is set and from
-``cfg.car_gain`` otherwise. When hold is low:
+The loop is proportional plus integral, with the gain fields of
+``cfg.car_gain``. The shifts are changed by the slot as the Carrier Loop
+Gains section of the recovery chapter gives. In CAR_FD at 128-QAM the loop
+uses kp_shift + 2 and ki_shift + 4, and in CAR_DD with ``slot.mode.state``
+LOCKED or WARM it uses kp_shift - 1 and ki_shift - 2, limited at 0. The
+products 256 kp_mant pd and 256 ki_mant pd stay below 2^31 in magnitude, so
+a shift of 32 or more rounds them to 0 and the unit limits the changed
+shifts at 32. When hold is low:
 
   k = swrap(rnd(256 ki_mant pd, ki_shift), 32)
 
@@ -275,19 +280,20 @@ the ``fd`` state read at TCarRd,
 
   f = sat(F, 16) 2^(16 - a_f)
 
-on a slot with hold low, ``car_mode`` CAR_FD, ``slot.mode.state`` ACQUIRE and
-C < 3 K_f, and f = 0 on every other slot. K_f is the lock threshold of the
-frequency detector in the recovery chapter. The following table gives the aid
-shift a_f, and codes 5 to 7 use the value of code 4.
+on a slot with hold low, ``car_mode`` CAR_FD, ``slot.mode.state`` ACQUIRE,
+C < K_f and an aid shift a_f in the following table, and f = 0 on every other
+slot. K_f is the lock threshold of the frequency detector in the recovery
+chapter. The cross constellations get no aid, and codes 5 to 7 use the value
+of code 4.
 
 =========  ====  =====
 Code       M     a_f
 =========  ====  =====
 0          16    10
-1          32    12
+1          32    none
 2          64    10
-3          128   14
-4          256   10
+3          128   none
+4          256   11
 =========  ====  =====
 
 The loop is of third order in LOCKED and WARM, through the DCO slope S of the
@@ -372,9 +378,9 @@ M          w_n T = 0.01        w_n T = 0.015       w_n T = 0.03        w_n T = 0
 256        221/13, 200/12      165/12, 224/11      163/11, 221/9       188/9, 159/4
 =========  ==================  ==================  ==================  ==================
 
-``cfg.car_gain`` holds the preset for w_n T = 0.015. The loop widens it in
-LOCKED and WARM, and narrows it in CAR_FD at 128-QAM, by the shift changes
-of the recovery chapter.
+``cfg.car_gain`` holds the preset for w_n T = 0.015. The shift changes of
+the Loop Filter and DCO section widen it to about 0.03 in LOCKED and WARM,
+and narrow it to about 0.0038 in CAR_FD at 128-QAM.
 
 The offload adds a third pole near z = 1 - 2^-s, which the offload shift s
 must keep well below the natural frequency (s = 8 or more for w_n T = 0.01).

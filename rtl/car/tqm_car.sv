@@ -77,7 +77,7 @@ module tqm_car
     logic                        save;
     logic                        restore;
     car_mode_e                   mode;
-    cfg_car_gain_t               gain;
+    loop_gain_t                  gain;
     logic [ShiftW-1:0]           offload_shift;
     logic [RateW-1:0]            rate_ratio;
     qam_e                        qam;
@@ -100,6 +100,11 @@ module tqm_car
   assign shift = slot.valid || phase_q == '0;
 
   car_stage_t stage_q[CarStages];
+  loop_gain_t slot_gain;
+
+  assign slot_gain = loop_gain(
+      slot.slot.cfg.car_gain, slot.slot.cfg.mode.qam, slot.slot.mode.car_mode, slot.slot.mode.state
+  );
 
   function automatic logic at_cycle(input int unsigned cycle, input logic [PhaseW-1:0] phase);
     return phase == slot_phase(cycle);
@@ -285,16 +290,18 @@ module tqm_car
   // ---------------------------------------------------------------------------
   logic signed [   FdErrW-1:0] fd_err;
   logic                        aid;
+  logic                        aid_qam;
+  logic                        aid_below;
   logic                        third_order;
   logic signed [  FdTermW-1:0] fd_term;
   logic signed [    FreqW-1:0] base_term;
   logic        [PhaseAccW-1:0] mix_round_q;
 
-  // Frequency aid from the fd state read, in ACQUIRE below the coherence level
-  assign aid = stage_q[SFdTerm].state == SUP_ACQUIRE && stage_q[SFdTerm].mode == CAR_FD
-      && stage_q[SFdTerm].ctx.fd.coh < $signed(
-      fd_aid_level(stage_q[SFdTerm].qam)
-  );
+  // Frequency aid from the fd state read, in ACQUIRE below the lock level
+  assign aid_qam = fd_aid_shift(stage_q[SFdTerm].qam) != 0;
+  assign aid_below = stage_q[SFdTerm].ctx.fd.coh < $signed(fd_level(stage_q[SFdTerm].qam));
+  assign aid = aid_qam && aid_below && stage_q[SFdTerm].state == SUP_ACQUIRE
+      && stage_q[SFdTerm].mode == CAR_FD;
 
   always_comb begin
     if (stage_q[SFdTerm].ctx.fd.freq > FdErrMax) fd_err = FdErrW'(FdErrMax);
@@ -345,7 +352,7 @@ module tqm_car
           save: slot.slot.save,
           restore: slot.slot.restore,
           mode: slot.slot.mode.car_mode,
-          gain: slot.slot.mode.lock_preset ? slot.slot.cfg.car_lock_gain : slot.slot.cfg.car_gain,
+          gain: slot_gain,
           offload_shift: slot.slot.cfg.adapt.offload_shift,
           rate_ratio: slot.slot.cfg.rate_ratio,
           qam: slot.slot.cfg.mode.qam,

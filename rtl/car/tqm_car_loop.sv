@@ -6,16 +6,16 @@ module tqm_car_loop
   import tqm_pkg::*;
   import tqm_car_pkg::*;
 (
-    input  logic                          clk,
-    input  logic signed   [      PdW-1:0] pd,
-    input  cfg_car_gain_t                 gain,
-    input  logic                          step,
-    input  logic                          hold,
-    input  logic signed   [    FreqW-1:0] integ,
-    input  logic          [PhaseAccW-1:0] phi,
-    output logic signed   [    FreqW-1:0] integ_q,
-    output logic          [PhaseAccW-1:0] phi_q,
-    output logic signed   [    FreqW-1:0] integ_term_q
+    input  logic                        clk,
+    input  logic signed [      PdW-1:0] pd,
+    input  loop_gain_t                  gain,
+    input  logic                        step,
+    input  logic                        hold,
+    input  logic signed [    FreqW-1:0] integ,
+    input  logic        [PhaseAccW-1:0] phi,
+    output logic signed [    FreqW-1:0] integ_q,
+    output logic        [PhaseAccW-1:0] phi_q,
+    output logic signed [    FreqW-1:0] integ_term_q
 );
 
   localparam int unsigned ProdW = PdW + MantW + 1;
@@ -31,8 +31,8 @@ module tqm_car_loop
     word_t carry;
   } pair_t;
 
-  function automatic logic signed [ScaledW-1:0] round_const(input logic [ShiftW-1:0] shift);
-    return shift == '0 ? '0 : ScaledW'(64'd1 << (shift - ShiftW'(1)));
+  function automatic logic signed [ScaledW-1:0] round_const(input logic [LoopShiftW-1:0] shift);
+    return shift == '0 ? '0 : ScaledW'(64'd1 << (shift - LoopShiftW'(1)));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -95,16 +95,16 @@ module tqm_car_loop
   // ---------------------------------------------------------------------------
   // Rounding shifts
   // ---------------------------------------------------------------------------
-  logic signed [  ScaledW-1:0] kp_sum_q;
-  logic signed [  ScaledW-1:0] ki_sum_q;
-  logic        [PhaseAccW-1:0] kp_term_q;
-  logic signed [    FreqW-1:0] ki_term_q;
-  logic        [   ShiftW-1:0] kp_shift_q;
-  logic        [   ShiftW-1:0] ki_shift_q;
-  pair_t                       kp_pair;
-  pair_t                       ki_pair;
-  word_t                       kp_sum;
-  word_t                       ki_sum;
+  logic signed [   ScaledW-1:0] kp_sum_q;
+  logic signed [   ScaledW-1:0] ki_sum_q;
+  logic        [ PhaseAccW-1:0] kp_term_q;
+  logic signed [     FreqW-1:0] ki_term_q;
+  logic        [LoopShiftW-1:0] kp_shift_q;
+  logic        [LoopShiftW-1:0] ki_shift_q;
+  pair_t                        kp_pair;
+  pair_t                        ki_pair;
+  word_t                        kp_sum;
+  word_t                        ki_sum;
 
   tqm_csa #(
       .Width(ScaledW),

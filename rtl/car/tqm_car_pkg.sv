@@ -31,31 +31,69 @@ package tqm_car_pkg;
   localparam int unsigned FdErrFrac = 16;  // fd_err, cycles per symbol at 2^-16
   localparam int unsigned FdAidShiftMin = 10;
   localparam int unsigned FdTermW = tqm_rcv_pkg::FdErrW + FdErrFrac - FdAidShiftMin;
-  localparam int unsigned FdAidLevel = 3;  // aid runs while C < 3 K_f
-  localparam int unsigned FdAidLevelW = tqm_rcv_pkg::FdCohW;
   localparam int unsigned SlopeW = 24;  // cycles per symbol per symbol 2^-32
   localparam int unsigned SlopeShift = 6;
 
-  // Aid shift a_f, the integrator takes fd_err 2^(16 - a_f)
+  // Aid shift a_f, the integrator takes fd_err 2^(16 - a_f). The cross
+  // constellations get no aid (0).
   function automatic int unsigned fd_aid_shift(input qam_e qam);
     case (qam)
       QAM16:   return 10;
-      QAM32:   return 12;
+      QAM32:   return 0;
       QAM64:   return 10;
-      QAM128:  return 14;
-      default: return 10;
+      QAM128:  return 0;
+      default: return 11;
     endcase
   endfunction
 
-  // Coherence level of the aid, a constant per constellation
-  function automatic logic [FdAidLevelW-1:0] fd_aid_level(input qam_e qam);
-    case (qam)
-      QAM16:   return FdAidLevelW'(FdAidLevel * tqm_rcv_pkg::fd_level(QAM16));
-      QAM32:   return FdAidLevelW'(FdAidLevel * tqm_rcv_pkg::fd_level(QAM32));
-      QAM64:   return FdAidLevelW'(FdAidLevel * tqm_rcv_pkg::fd_level(QAM64));
-      QAM128:  return FdAidLevelW'(FdAidLevel * tqm_rcv_pkg::fd_level(QAM128));
-      default: return FdAidLevelW'(FdAidLevel * tqm_rcv_pkg::fd_level(QAM256));
-    endcase
+  // ---------------------------------------------------------------------------
+  // Loop gains
+  // ---------------------------------------------------------------------------
+  // A rounding shift of 32 or more turns every 2^8 mant pd into 0, so the
+  // shifts of the loop are limited at 32 and need one bit more than the
+  // register fields.
+  localparam int unsigned LoopShiftW = ShiftW + 1;
+  localparam int unsigned LoopShiftMax = 32;
+
+  typedef struct packed {
+    logic [LoopShiftW-1:0] ki_shift;
+    logic [MantW-1:0]      ki_mant;
+    logic [LoopShiftW-1:0] kp_shift;
+    logic [MantW-1:0]      kp_mant;
+  } loop_gain_t;
+
+  function automatic logic [LoopShiftW-1:0] move_shift(input logic [ShiftW-1:0] shift,
+                                                       input int offset);
+    int moved;
+    moved = int'(shift) + offset;
+    if (moved < 0) return '0;
+    if (moved > LoopShiftMax) return LoopShiftW'(LoopShiftMax);
+    return LoopShiftW'(moved);
+  endfunction
+
+  // Shift changes by slot: CAR_FD at 128-QAM narrows, CAR_DD in LOCKED and
+  // WARM widens
+  function automatic loop_gain_t loop_gain(input cfg_car_gain_t gain, input qam_e qam,
+                                           input car_mode_e mode, input sup_state_e state);
+    int kp_offset;
+    int ki_offset;
+    kp_offset = 0;
+    ki_offset = 0;
+    if (mode == CAR_FD && qam == QAM128) begin
+      kp_offset = 2;
+      ki_offset = 4;
+    end else if (mode == CAR_DD && state inside {SUP_LOCKED, SUP_WARM}) begin
+      kp_offset = -1;
+      ki_offset = -2;
+    end
+    return
+    '{
+        ki_shift: move_shift(gain.ki_shift, ki_offset),
+        ki_mant: gain.ki_mant,
+        kp_shift: move_shift(gain.kp_shift, kp_offset),
+        kp_mant: gain.kp_mant
+    }
+    ;
   endfunction
 
   // ---------------------------------------------------------------------------
