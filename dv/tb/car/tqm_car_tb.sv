@@ -12,7 +12,12 @@ module tqm_car_tb;
   // Run length
   // ---------------------------------------------------------------------------
   localparam int RandomSlots = 16 * 400;
-  localparam int AcqSymbols = 2500;
+
+  // The aid ends when C reaches K_f, about 600 symbols in, and the reduced
+  // loop pulls in the rest of the offset. Acquisition therefore runs for the
+  // default dwell without fd_lock.
+  localparam int AcqSymbols = 8192;
+  localparam real AidRange = 0.02;
   localparam int TrackSymbols = AcqSymbols + 3000;
   localparam int TrackSlots = 16 * TrackSymbols;
   localparam int TotalSlots = RandomSlots + TrackSlots;
@@ -153,10 +158,16 @@ module tqm_car_tb;
 
   function automatic int aid_shift(int qam);
     case (qam)
-      1: return 12;
-      3: return 14;
-      default: return 10;
+      0: return 10;
+      2: return 10;
+      4: return 11;
+      default: return 0;
     endcase
+  endfunction
+
+  // Loop shift after the change of the slot, limited at 0
+  function automatic int loop_shift(int shift, int offset);
+    return shift + offset < 0 ? 0 : shift + offset;
   endfunction
 
   function automatic int top_level(int qam);
@@ -271,6 +282,7 @@ module tqm_car_tb;
   int aid_off;
   int third_steps;
   int lock_gains;
+  int narrow_gains;
 
   function automatic mix_t mix_one(smp_t x, longint phase);
     longint c, s;
@@ -315,7 +327,7 @@ module tqm_car_tb;
     bit fd_lock, phase_jump, phase_dir, advanced, expired;
     bit hold, third, aid;
     cfg_car_gain_t gain;
-    int mode, qam, width, top, sym;
+    int mode, qam, width, top, sym, kp_shift, ki_shift;
 
     r = '{default: '0};
     r.valid = track || ($urandom_range(0, 9) != 0);
@@ -361,20 +373,23 @@ module tqm_car_tb;
       r.desc.cfg.mode.qam = qam_e'(qam);
       r.desc.mode.car_mode = sym < AcqSymbols ? CAR_FD : CAR_DD;
       // The narrow preset tracks in TRACK as a second-order loop, the wider
-      // ones in LOCKED with the slope.
+      // ones in LOCKED with the slope. The gain word is reprogrammed at the
+      // hand-over so that the LOCKED shift change lands on the wider preset.
       r.desc.mode.state = sym < AcqSymbols ? SUP_ACQUIRE : width == 0 ? SUP_TRACK : SUP_LOCKED;
-      r.desc.mode.lock_preset = r.desc.mode.state == SUP_LOCKED;
       // A dwell without a step reports expiry and keeps the offset at 0
       r.desc.cfg.sweep = '0;
       r.desc.cfg.sweep.dwell = 16'd1;
-      r.desc.cfg.car_gain.kp_mant = 8'(preset[0][qam][0]);
-      r.desc.cfg.car_gain.kp_shift = 5'(preset[0][qam][1]);
-      r.desc.cfg.car_gain.ki_mant = 8'(preset[0][qam][2]);
-      r.desc.cfg.car_gain.ki_shift = 5'(preset[0][qam][3]);
-      r.desc.cfg.car_lock_gain.kp_mant = 8'(preset[width][qam][0]);
-      r.desc.cfg.car_lock_gain.kp_shift = 5'(preset[width][qam][1]);
-      r.desc.cfg.car_lock_gain.ki_mant = 8'(preset[width][qam][2]);
-      r.desc.cfg.car_lock_gain.ki_shift = 5'(preset[width][qam][3]);
+      if (r.desc.mode.state == SUP_LOCKED) begin
+        r.desc.cfg.car_gain.kp_mant  = 8'(preset[width][qam][0]);
+        r.desc.cfg.car_gain.kp_shift = 5'(preset[width][qam][1] + 1);
+        r.desc.cfg.car_gain.ki_mant  = 8'(preset[width][qam][2]);
+        r.desc.cfg.car_gain.ki_shift = 5'(preset[width][qam][3] + 2);
+      end else begin
+        r.desc.cfg.car_gain.kp_mant  = 8'(preset[0][qam][0]);
+        r.desc.cfg.car_gain.kp_shift = 5'(preset[0][qam][1]);
+        r.desc.cfg.car_gain.ki_mant  = 8'(preset[0][qam][2]);
+        r.desc.cfg.car_gain.ki_shift = 5'(preset[0][qam][3]);
+      end
       r.desc.cfg.adapt.offload_shift = ch >= 10 && !chirp[ch] ? 5'd10 : 5'd31;
       r.desc.cfg.rate_ratio = 16'h8000;
       r.freeze = chirp[ch] && sym >= FreezeAt && sym < FreezeAt + FreezeLen;
@@ -483,10 +498,19 @@ module tqm_car_tb;
 
     // loop terms of the slot's state, with the detector state read
     third = r.desc.mode.state inside {SUP_LOCKED, SUP_WARM};
-    aid = r.desc.mode.state == SUP_ACQUIRE && mode == 1 &&
-        longint'($signed(ctx.fd.coh)) < 3 * level_k[qam];
+    aid = aid_shift(qam) != 0 && r.desc.mode.state == SUP_ACQUIRE && mode == 1 &&
+        longint'($signed(ctx.fd.coh)) < level_k[qam];
     fd_term = aid ? sat(longint'($signed(ctx.fd.freq)), 16) <<< (16 - aid_shift(qam)) : 0;
-    gain = r.desc.mode.lock_preset ? r.desc.cfg.car_lock_gain : r.desc.cfg.car_gain;
+    gain = r.desc.cfg.car_gain;
+    kp_shift = int'(gain.kp_shift);
+    ki_shift = int'(gain.ki_shift);
+    if (mode == 1 && qam == 3) begin
+      kp_shift += 2;
+      ki_shift += 4;
+    end else if (mode == 2 && third) begin
+      kp_shift = loop_shift(kp_shift, -1);
+      ki_shift = loop_shift(ki_shift, -2);
+    end
 
     if (!r.desc.init && r.desc.restore) restores++;
     if (!r.desc.init && r.desc.save) saves++;
@@ -495,15 +519,16 @@ module tqm_car_tb;
     if (!hold && !aid && r.desc.mode.state == SUP_ACQUIRE && mode == 1 && ctx.fd.freq != 0)
       aid_off++;
     if (!hold && third && mode == 2 && slope0 != 0) third_steps++;
-    if (!hold && r.desc.mode.lock_preset && pd != 0) lock_gains++;
+    if (!hold && third && mode == 2 && pd != 0) lock_gains++;
+    if (!hold && mode == 1 && qam == 3 && pd != 0) narrow_gains++;
 
     if (hold) begin
       integ2 = third ? swrap(integ1 + slope0, 32) : integ1;
       prop   = 0;
       slope1 = third ? slope0 : 0;
     end else begin
-      step   = swrap(rnd(256 * longint'(gain.ki_mant) * pd, int'(gain.ki_shift)), 32);
-      prop   = rnd(256 * longint'(gain.kp_mant) * pd, int'(gain.kp_shift));
+      step   = swrap(rnd(256 * longint'(gain.ki_mant) * pd, ki_shift), 32);
+      prop   = rnd(256 * longint'(gain.kp_mant) * pd, kp_shift);
       integ2 = swrap(integ1 + step + fd_term + (third && mode == 2 ? slope0 : 0), 32);
       slope1 = third && mode == 2 ? sat(slope0 + (step >>> 6), 24) : 0;
     end
@@ -697,20 +722,24 @@ module tqm_car_tb;
     int jumps = 0;
     $display("paths: %0d sweep steps on COLD, %0d expiries, %0d restores, %0d saves", cold_steps,
              expiries, restores, saves);
-    $display("paths: %0d coasts, %0d aided, %0d unaided FD steps, %0d third-order, %0d lock gains",
-             coasts, fd_steps, aid_off, third_steps, lock_gains);
+    $display("paths: %0d coasts, %0d aided, %0d unaided FD steps, %0d third-order", coasts,
+             fd_steps, aid_off, third_steps);
+    $display("paths: %0d lock gains, %0d narrow FD gains", lock_gains, narrow_gains);
     if (cold_steps < 20 || expiries < 20 || restores < 20 || saves < 20 || coasts < 20
-        || fd_steps < 20 || aid_off < 20 || third_steps < 20 || lock_gains < 20) begin
+        || fd_steps < 20 || aid_off < 20 || third_steps < 20 || lock_gains < 20
+        || narrow_gains < 20) begin
       errors++;
       $error("a recovery path was exercised fewer than 20 times");
     end
     for (int ch = 0; ch < NumCh; ch++) begin
       // The outer ring of 16-QAM holds only the corners, whose fourth powers
       // coincide, so the aid and the reduced loop pull in without self-noise.
-      // The other constellations are reported only.
-      bit  clean = ch % 5 == 0;
+      // Offsets beyond the 2% of the sweep positions and the other
+      // constellations are reported only.
+      real size = start_freq[ch] > 0.0 ? start_freq[ch] : -start_freq[ch];
+      bit  clean = ch % 5 == 0 && size <= AidRange;
       real miss = acq_total[ch] - start_freq[ch];
-      real limit = 0.05 * (start_freq[ch] > 0.0 ? start_freq[ch] : -start_freq[ch]);
+      real limit = 0.05 * size;
       $display("acquire ch %0d M-code %0d: offset %e, loop %e after %0d symbols, fd_lock at %0d",
                ch, ch % 5, start_freq[ch], acq_total[ch], AcqSymbols, lock_at[ch]);
       if (clean && lock_at[ch] < 0) begin
@@ -822,6 +851,7 @@ module tqm_car_tb;
     aid_off = 0;
     third_steps = 0;
     lock_gains = 0;
+    narrow_gains = 0;
     expiries = 0;
 
     rst_n = 1'b0;
