@@ -5,9 +5,10 @@ The carrier offset is removed in two places. The coarse mixer rotates every
 input sample on the read side of the sample buffer, by a phase that it derives
 from the channel's read base, so a channel's mixed samples never depend on the
 scheduling of other channels. The fine derotator rotates the FFE output of
-every symbol by the phase of a per-channel DCO, which a second-order
-phase-locked loop steers. The loop integrator is slowly moved into the coarse
-frequency (the offload), so that the FFE sees a carrier that is nearly at rest.
+every symbol by the phase of a per-channel DCO, which a phase-locked loop of
+second or third order steers. The loop integrator is slowly moved into the
+coarse frequency (the offload), so that the FFE sees a carrier that is nearly
+at rest.
 
 Both rotations, and the rotation of the slicer error back into the FFE domain,
 use the same sine and cosine table. Phases are unsigned 24-bit words in cycles
@@ -249,39 +250,62 @@ K_d within 0.4 % at the other constellations.
 Loop Filter and DCO
 ~~~~~~~~~~~~~~~~~~~
 
-The loop is proportional plus integral. With the gain fields of
-``cfg.car_gain``, when hold is low:
+The loop is proportional plus integral, with the gain fields of
+``cfg.car_gain``. The shifts are changed by the slot as the Carrier Loop
+Gains section of the recovery chapter gives. In CAR_FD at 128-QAM the loop
+uses kp_shift + 2 and ki_shift + 4, and in CAR_DD with ``slot.mode.state``
+LOCKED or WARM it uses kp_shift - 1 and ki_shift - 2, limited at 0. The
+products 256 kp_mant pd and 256 ki_mant pd stay below 2^31 in magnitude, so
+a shift of 32 or more rounds them to 0 and the unit limits the changed
+shifts at 32. When hold is low:
 
-  u = swrap(rnd(256 ki_mant pd, ki_shift), 32)
-
-  I2 = swrap(I1 + u + f, 32)
+  k = swrap(rnd(256 ki_mant pd, ki_shift), 32)
 
   P = rnd(256 kp_mant pd, kp_shift)
 
-  S' = sat(S + asr(u + f - S, 6), 24)
+  I2 = swrap(I1 + k + f + s, 32)
 
-where f = 2^6 sat(F, 16) in CAR_FD, with F the ``freq`` field of the ``fd``
-state read at TCarRd, and f = 0 in every other mode. The frequency detector
-thus moves the integrator by 2^-10 of the measured offset per symbol, a time
-constant of about 1,024 symbols. S is the DCO slope of the recovery chapter,
-and u + f is the loop increment I2 - I1 of the symbol.
-
-When hold is high, P = 0 and S' = S, and the integrator coasts on the slope
-in CAR_DD:
-
-  I2 = swrap(I1 + S, 32) in CAR_DD,   I2 = I1 otherwise
-
-The DCO phase of the channel's next symbol is
+and when hold is high, P = 0 and I2 = swrap(I1 + s, 32). The aid term f and
+the slope term s are given below. The DCO phase of the channel's next symbol
+is
 
   phi1 = wrap(phi0 + asr(I2, 8) + P, 24)
 
 so a held loop keeps turning at its frequency from before the hold, moved on
-by the slope in CAR_DD.
+by the slope in LOCKED and WARM.
 
-The current build follows the rules of this section. The frequency aid and
-the third-order slope of the recovery chapter (Frequency Aid and DCO Slope)
-are not built yet, and neither are the 256-QAM constants R_q = 282 and
-g_q = 21 of the table above, for which the build keeps 422 and 181.
+The frequency aid moves the integrator by the detector output while the
+detector has not yet settled. With F and C the ``freq`` and ``coh`` fields of
+the ``fd`` state read at TCarRd,
+
+  f = sat(F, 16) 2^(16 - a_f)
+
+on a slot with hold low, ``car_mode`` CAR_FD, ``slot.mode.state`` ACQUIRE,
+C < K_f and an aid shift a_f in the following table, and f = 0 on every other
+slot. K_f is the lock threshold of the frequency detector in the recovery
+chapter. The cross constellations get no aid, and codes 5 to 7 use the value
+of code 4.
+
+=========  ====  =====
+Code       M     a_f
+=========  ====  =====
+0          16    10
+1          32    none
+2          64    10
+3          128   none
+4          256   11
+=========  ====  =====
+
+The loop is of third order in LOCKED and WARM, through the DCO slope S of the
+segment. The slot's state is taken from ``slot.mode.state``, and the slope
+term and the next slope S' follow the rules below:
+
+- LOCKED or WARM, hold low, CAR_DD: s = S and S' = sat(S + asr(k, 6), 24),
+- LOCKED or WARM, hold high: s = S and S' = S,
+- every other slot: s = 0 and S' = 0.
+
+A WARM slot in CAR_FD with hold low therefore clears the slope, and the
+offload never enters it.
 
 Error Rotation
 ~~~~~~~~~~~~~~
@@ -312,10 +336,14 @@ The outputs to the other units are the following:
 - ``met.car_freq`` = I1, the integrator after the offload and before the loop
   update, as a 32-bit two's complement word at TMet,
 - ``met.fd_lock`` = fd_lock0, and ``met.phase_jump`` and ``met.phase_dir``
-  equal ``jump_seen`` and ``jump_dir`` of the segment read, at TMet.
+  equal ``jump_seen`` and ``jump_dir`` of the segment read, at TMet,
+- ``met.sweep_expired`` = ``expired`` of the sweep control for the slot, at
+  TMet.
 
-The three flags therefore describe the channel's previous symbol, one symbol
-later than the detectors raise them.
+``met.fd_lock``, ``met.phase_jump`` and ``met.phase_dir`` therefore describe
+the channel's previous symbol, one symbol later than the detectors raise them.
+``met.sweep_expired`` describes the slot itself, because the sweep control
+finishes at TCarRd + 6.
 
 Loop Presets
 ~~~~~~~~~~~~
@@ -350,9 +378,9 @@ M          w_n T = 0.01        w_n T = 0.015       w_n T = 0.03        w_n T = 0
 256        221/13, 200/12      165/12, 224/11      163/11, 221/9       188/9, 159/4
 =========  ==================  ==================  ==================  ==================
 
-``cfg.car_gain`` holds the preset for w_n T = 0.015. The loop widens it in
-LOCKED and WARM, and narrows it in CAR_FD at 128-QAM, by the shift changes
-of the recovery chapter.
+``cfg.car_gain`` holds the preset for w_n T = 0.015. The shift changes of
+the Loop Filter and DCO section widen it to about 0.03 in LOCKED and WARM,
+and narrow it to about 0.0038 in CAR_FD at 128-QAM.
 
 The offload adds a third pole near z = 1 - 2^-s, which the offload shift s
 must keep well below the natural frequency (s = 8 or more for w_n T = 0.01).
