@@ -40,7 +40,7 @@ Context
 
 The EQ segment holds the state that the previous symbol left for the current
 one. Its fields are listed below from the most significant bit down, and its
-width is ``EqCtxW`` = 878 bits.
+width is ``EqCtxW`` = 879 bits.
 
 =============  =====  ========================================================
 Field          Bits   Content
@@ -50,6 +50,7 @@ energy_part    16     FFE part of the tap energy from the last even symbol
 cost           16     short CMA cost, unsigned
 err_dfe        32     DFE error e_d of the previous symbol
 err_ffe        32     FFE error e of the previous symbol
+upd_fine       1      previous symbol had the fine step
 upd_dfe        1      DFE was on in the previous symbol
 upd_en         1      previous symbol was not frozen
 upd_mode       2      equalizer mode of the previous symbol
@@ -89,6 +90,7 @@ dec_new             0
 err_ffe, err_dfe    0
 upd_en              0 (no pending update)
 upd_mode, upd_dfe   0
+upd_fine            0
 cost                0
 energy_part         0
 energy_last         0
@@ -117,7 +119,8 @@ and the DFE update when
 Both are forced low on an init or restore slot. The mode code 3 behaves as
 EQ_HOLD. The FFE step shift s is ``cfg.adapt.mu_ffe_shift`` of slot n when
 ``upd_mode`` is EQ_LMS and ``cfg.adapt.mu_cma_shift`` when it is EQ_CMA. The
-DFE step shift s_d is ``cfg.adapt.mu_dfe_shift``.
+DFE step shift s_d is ``cfg.adapt.mu_dfe_shift``. When ``upd_fine`` is set,
+2 is added to s and s_d, and the sums are limited at 31.
 
 For every FFE tap i from 0 to 15, with x(i) = xline(i) and e = err_ffe:
 
@@ -201,9 +204,9 @@ err_dfe         ``err.dfe``            0                  0
 ==============  =====================  =================  ===================
 
 The mode is ``slot.mode.eq_mode`` of slot n. In addition ``upd_mode`` =
-``slot.mode.eq_mode``, ``upd_dfe`` = ``slot.mode.dfe_on`` and ``upd_en`` =
-not ``gate.freeze`` of slot n, so nothing learned from a frozen symbol is ever
-applied. ``dec_new`` = ``slc.res.dec`` of slot n, and xline and dline take the
+``slot.mode.eq_mode``, ``upd_dfe`` = ``slot.mode.dfe_on``, ``upd_fine`` =
+``slot.mode.fine`` and ``upd_en`` = not ``gate.freeze`` of slot n, so nothing
+learned from a frozen symbol is ever applied. ``dec_new`` = ``slc.res.dec`` of slot n, and xline and dline take the
 whole lines x(n) and a-line(n) as used by the filter of slot n.
 
 Metrics

@@ -65,11 +65,12 @@ module tqm_eq
     desc_in.restore  = slot.slot.restore;
     desc_in.eq_mode  = slot.slot.mode.eq_mode;
     desc_in.dfe_on   = slot.slot.mode.dfe_on;
+    desc_in.fine     = slot.slot.mode.fine;
     desc_in.main_tap = slot.slot.cfg.mode.main_tap;
     desc_in.qam      = slot.slot.cfg.mode.qam;
-    desc_in.mu_ffe   = step_shift(slot.slot.cfg.adapt.mu_ffe_shift, slot.slot.mode.fine);
-    desc_in.mu_cma   = step_shift(slot.slot.cfg.adapt.mu_cma_shift, slot.slot.mode.fine);
-    desc_in.mu_dfe   = step_shift(slot.slot.cfg.adapt.mu_dfe_shift, slot.slot.mode.fine);
+    desc_in.mu_ffe   = slot.slot.cfg.adapt.mu_ffe_shift;
+    desc_in.mu_cma   = slot.slot.cfg.adapt.mu_cma_shift;
+    desc_in.mu_dfe   = slot.slot.cfg.adapt.mu_dfe_shift;
   end
 
   // The fine step adds 2 to the shift, held at the largest shift
@@ -89,10 +90,12 @@ module tqm_eq
   // ---------------------------------------------------------------------------
   // Context read
   // ---------------------------------------------------------------------------
-  eq_ctx_t   ctx_rd;
-  coef_row_t coef_rd;
-  coef_row_t coef_reset;
-  logic      freeze_q;
+  eq_ctx_t         ctx_rd;
+  logic      [4:0] shift_ffe_q;
+  logic      [4:0] shift_dfe_q;
+  coef_row_t       coef_rd;
+  coef_row_t       coef_reset;
+  logic            freeze_q;
 
   always_comb begin
     coef_reset = '0;
@@ -112,6 +115,13 @@ module tqm_eq
 
   always_ff @(posedge clk) begin
     if (live[TEqRd+1]) ctx_rd <= ctx_in;
+    // The step shifts follow the fine bit of the symbol whose error is applied
+    if (live[TEqRd+2]) begin
+      shift_ffe_q <= step_shift(
+          (ctx_rd.upd_mode == EQ_LMS) ? desc[DescRd].mu_ffe : desc[DescRd].mu_cma, ctx_rd.upd_fine
+      );
+      shift_dfe_q <= step_shift(desc[DescRd].mu_dfe, ctx_rd.upd_fine);
+    end
     if (live[TCoefRd+1]) begin
       coef_rd  <= desc[DescRd].init ? coef_reset : coef_row_t'(seg_coef.rd_data);
       freeze_q <= gate.gate.freeze;
@@ -121,13 +131,11 @@ module tqm_eq
   // ---------------------------------------------------------------------------
   // Pending update of the previous symbol
   // ---------------------------------------------------------------------------
-  logic       apply_dfe;
-  logic       apply_ffe;
-  logic [4:0] shift_ffe;
+  logic apply_dfe;
+  logic apply_ffe;
 
   assign apply_dfe = ctx_rd.upd_en && ctx_rd.upd_mode == EQ_LMS && ctx_rd.upd_dfe;
   assign apply_ffe = ctx_rd.upd_en && (ctx_rd.upd_mode == EQ_LMS || ctx_rd.upd_mode == EQ_CMA);
-  assign shift_ffe = ctx_rd.upd_mode == EQ_LMS ? desc[DescUpd].mu_ffe : desc[DescUpd].mu_cma;
 
   // ---------------------------------------------------------------------------
   // Write-back record and lines
@@ -211,6 +219,7 @@ module tqm_eq
       ctx_wr          <= carry[5].ctx;
       ctx_wr.upd_mode <= desc[DescWr].eq_mode;
       ctx_wr.upd_dfe  <= desc[DescWr].dfe_on;
+      ctx_wr.upd_fine <= desc[DescWr].fine;
       ctx_wr.upd_en   <= !carry[5].frozen;
       if (desc[DescWr].eq_mode == EQ_LMS) begin
         ctx_wr.err_ffe <= err_ffe_q;
@@ -266,8 +275,8 @@ module tqm_eq
       .grad          (lane_res),
       .apply_dfe     (apply_dfe),
       .apply_ffe     (apply_ffe),
-      .shift_dfe     (desc[DescUpd].mu_dfe),
-      .shift_ffe     (shift_ffe),
+      .shift_dfe     (shift_dfe_q),
+      .shift_ffe     (shift_ffe_q),
       .coef_old      (coef_rd),
       .coef_new      (coef_new),
       .coef_sat      (coef_sat)

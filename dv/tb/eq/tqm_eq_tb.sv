@@ -93,6 +93,7 @@ module tqm_eq_tb;
     int     upd_mode;
     bit     upd_en;
     bit     upd_dfe;
+    bit     upd_fine;
     longint cost;
     longint energy_part;
     longint energy_last;
@@ -130,6 +131,7 @@ module tqm_eq_tb;
     p.upd_mode    = eq_mode_e'(r.upd_mode);
     p.upd_en      = r.upd_en;
     p.upd_dfe     = r.upd_dfe;
+    p.upd_fine    = r.upd_fine;
     p.cost        = MetW'(r.cost);
     p.energy_part = MetW'(r.energy_part);
     p.energy_last = MetW'(r.energy_last);
@@ -210,6 +212,7 @@ module tqm_eq_tb;
     r.upd_mode    = $urandom_range(0, 3);
     r.upd_en      = $urandom_range(0, 3) != 0;
     r.upd_dfe     = $urandom_range(0, 1);
+    r.upd_fine    = $urandom_range(0, 1);
     r.cost        = $urandom_range(0, 32768);
     r.energy_part = $urandom_range(0, 65535);
     r.energy_last = $urandom_range(0, 65535);
@@ -340,8 +343,13 @@ module tqm_eq_tb;
     // Update from the previous symbol
     apply_ffe = !s.init && !s.restore && st.upd_en && (st.upd_mode == 1 || st.upd_mode == 2);
     apply_dfe = !s.init && !s.restore && st.upd_en && st.upd_mode == 2 && st.upd_dfe;
+    // the fine step of the stored symbol adds 2, held at 31
     sh = st.upd_mode == 2 ? int'(s.cfg.adapt.mu_ffe_shift) : int'(s.cfg.adapt.mu_cma_shift);
     shd = int'(s.cfg.adapt.mu_dfe_shift);
+    if (st.upd_fine) begin
+      sh  = (sh + 2 > 31) ? 31 : sh + 2;
+      shd = (shd + 2 > 31) ? 31 : shd + 2;
+    end
     nrow = row;
     if (apply_ffe) begin
       n_upd++;
@@ -446,6 +454,7 @@ module tqm_eq_tb;
     end
     nx.upd_mode = int'(s.mode.eq_mode);
     nx.upd_dfe  = s.mode.dfe_on;
+    nx.upd_fine = s.mode.fine;
     nx.upd_en   = !r.gate.freeze;
 
     r.exp_coef   = pack_row(nrow);
@@ -481,6 +490,7 @@ module tqm_eq_tb;
     s.mode.eq_mode =
         eq_mode_e'($urandom_range(0, 9) == 0 ? $urandom_range(0, 3) : $urandom_range(1, 2));
     s.mode.dfe_on = $urandom_range(0, 2) != 0;
+    s.mode.fine = $urandom_range(0, 1);
     s.cfg.mode.main_tap = 4'($urandom_range(0, 15));
     s.cfg.mode.qam = qam_e'($urandom_range(0, 4));
     s.cfg.adapt.mu_ffe_shift = rand_shift();
