@@ -188,7 +188,7 @@ symbol at which the new values take effect is not specified.
 Channel Configuration
 ---------------------
 
-Channel c has 13 configuration words at 0x400 + 0x40 c. Writes go to a shadow
+Channel c has 12 configuration words at 0x400 + 0x40 c. Writes go to a shadow
 copy, which reads back. The channel works from an active copy that is loaded
 from the shadow copy in the cycle in which the channel's restart runs, so a
 configuration change takes effect at the next restart and never alters a
@@ -200,9 +200,9 @@ Offset  Name          Fields                                       Reset
 0x00    MODE          2:0 QAM, 5:4 MF_BANK, 11:8 MAIN_TAP          0x00000404
 0x04    TIM_STEP      31:0 Fs/(2 Rs), unsigned, 2^24 per sample    0x02000000
 0x08    RATE_RATIO    15:0 Rs/Fs, unsigned, 2^16 = 1               0x00004000
-0x0C    TIM_GAIN      4:0 KP_SHIFT, 12:8 KI_SHIFT,                 0x170B1008
+0x0C    TIM_GAIN      4:0 KP_SHIFT, 12:8 KI_SHIFT,                 0x11091008
                       20:16 KP_LOCK_SHIFT, 28:24 KI_LOCK_SHIFT
-0x10    CAR_GAIN      7:0 KP_MANT, 12:8 KP_SHIFT, 23:16 KI_MANT,   0x0CC80DDD
+0x10    CAR_GAIN      7:0 KP_MANT, 12:8 KP_SHIFT, 23:16 KI_MANT,   0x0BE00CA5
                       28:24 KI_SHIFT
 0x14    ADAPT         4:0 MU_CMA_SHIFT, 9:5 MU_FFE_SHIFT,          0x1F0919D0
                       14:10 MU_DFE_SHIFT, 19:16 AGC_SHIFT,
@@ -213,8 +213,6 @@ Offset  Name          Fields                                       Reset
 0x24    SWEEP_RANGE   15:0 RANGE, 31:16 STEP                       0x00000000
 0x28    SWEEP_DWELL   15:0 DWELL, units of 16 symbols              0x00000000
 0x2C    FREEZE        3:0 IMP_SHIFT, 15:4 MAX_LEN, 23:16 HANGOVER  0x00304003
-0x30    CAR_LOCK      7:0 KP_MANT, 12:8 KP_SHIFT, 23:16 KI_MANT,   0x09DD0BA3
-                      28:24 KI_SHIFT
 ======  ============  ===========================================  ============
 
 The reset values are the presets of the reset mode, 256-QAM on matched-filter
@@ -223,9 +221,9 @@ them. QAM codes are 0 for 16-QAM, 1 for 32-QAM, 2 for 64-QAM, 3 for 128-QAM and 
 for 256-QAM. A write of MODE with QAM above 4, or with 1 or 3 in a build
 without the cross constellations, is refused with ``pslverr``. A write of
 TIM_STEP outside 1.25 to 10 samples (0x01400000 to 0x0A000000) is refused in
-the same way. CAR_GAIN holds the carrier loop gains of ACQUIRE and TRACK
-and CAR_LOCK those of LOCKED and WARM. ACQ_ERR reads back as written, but
-the sequencer no longer uses it. The unit chapters
+the same way. CAR_GAIN holds the carrier loop preset for w_n T = 0.015, which
+the carrier unit widens in LOCKED and WARM by its own shift changes. ACQ_ERR
+reads back as written, but the sequencer no longer uses it. The unit chapters
 of the Datapath Specification give the meaning of every field and the presets
 that software writes for each symbol rate and constellation.
 

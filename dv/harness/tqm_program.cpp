@@ -56,9 +56,9 @@ static int bank_for(double rolloff)
 // Timing detector slope per matched-filter bank
 static const double kTimKf[4] = {0.33, 0.43, 0.51, 0.72};
 
-// Carrier loop at w_n T = 0.01: kp_mant, kp_shift, ki_mant, ki_shift
+// Carrier loop at w_n T = 0.015: kp_mant, kp_shift, ki_mant, ki_shift
 static const uint32_t kCarGain[5][4] = {
-    {234, 9, 212, 8}, {234, 10, 212, 9}, {223, 11, 202, 10}, {229, 12, 207, 11}, {221, 13, 200, 12}};
+    {175, 8, 238, 7}, {175, 9, 238, 8}, {167, 10, 226, 9}, {171, 11, 232, 10}, {165, 12, 224, 11}};
 
 // Equalizer step shifts: CMA, LMS FFE, DFE
 static const uint32_t kEqShift[5][3] = {{8, 10, 2}, {10, 11, 3}, {12, 12, 4}, {14, 13, 5}, {16, 14, 6}};
@@ -95,8 +95,8 @@ ChannelConfig program_channel(const StimCase &stim, const StimChannel &channel, 
     const double es = constellation(code).es;
     const int kp = (int)std::lround(std::log2(es * kTimKf[bank] / step)) + 3;
     const int ki = kp + 8;
-    const int kp_lock = kp + 3;
-    const int ki_lock = kp_lock + 12;
+    const int kp_lock = kp + 1;
+    const int ki_lock = kp_lock + 8;
     config.words[CFG_TIM_GAIN] = (uint32_t)kp | ((uint32_t)ki << 8) | ((uint32_t)kp_lock << 16) |
                                  ((uint32_t)ki_lock << 24);
 

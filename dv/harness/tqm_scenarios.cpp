@@ -861,8 +861,8 @@ bool Scenario::reconfig()
     config.words[CFG_TIM_STEP] = (uint32_t)std::llround(fs / (2.0 * rs) * 16777216.0);
     config.words[CFG_RATE_RATIO] = (uint32_t)std::llround(rs / fs * 65536.0);
     const int kp = (int)field(config.words[CFG_TIM_GAIN], 4, 0) + (qam == 4 ? 2 : -2);
-    config.words[CFG_TIM_GAIN] = (uint32_t)kp | (uint32_t)(kp + 8) << 8 | (uint32_t)(kp + 3) << 16 |
-                                 (uint32_t)(kp + 15) << 24;
+    config.words[CFG_TIM_GAIN] = (uint32_t)kp | (uint32_t)(kp + 8) << 8 | (uint32_t)(kp + 1) << 16 |
+                                 (uint32_t)(kp + 9) << 24;
     write_config(c, config);
     restart(c, {});
     if (!drain() || !check_tracks())

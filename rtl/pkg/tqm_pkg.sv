@@ -178,8 +178,7 @@ package tqm_pkg;
     cfg_sweep_t    sweep;
     cfg_lock_t     lock;
     cfg_adapt_t    adapt;
-    cfg_car_gain_t car_lock_gain;  // LOCKED and WARM
-    cfg_car_gain_t car_gain;       // every other state
+    cfg_car_gain_t car_gain;
     cfg_tim_gain_t tim_gain;
     logic [15:0]   rate_ratio;   // Rs/Fs, U0.16
     logic [31:0]   tim_step;     // Fs/(2 Rs), U8.24 samples per half symbol

@@ -5,7 +5,7 @@
 package tqm_reg_pkg;
   import tqm_pkg::*;
 
-  localparam int unsigned CfgWords = 13;
+  localparam int unsigned CfgWords = 12;
   localparam int unsigned CntWords = 9;
 
   // Counter index within a channel, counters start at StatDrops
@@ -35,9 +35,8 @@ package tqm_reg_pkg;
   localparam logic [31:0] RstMode       = 32'h0000_0404;
   localparam logic [31:0] RstTimStep    = 32'h0200_0000;
   localparam logic [31:0] RstRateRatio  = 32'h0000_4000;
-  localparam logic [31:0] RstTimGain    = 32'h170B_1008;
-  localparam logic [31:0] RstCarGain    = 32'h0CC8_0DDD;
-  localparam logic [31:0] RstCarLock    = 32'h09DD_0BA3;
+  localparam logic [31:0] RstTimGain    = 32'h1109_1008;
+  localparam logic [31:0] RstCarGain    = 32'h0BE0_0CA5;
   localparam logic [31:0] RstAdapt      = 32'h1F09_19D0;
   localparam logic [31:0] RstLockMer    = 32'h1D00_1B00;
   localparam logic [31:0] RstLockErr    = 32'h0AD4_0DA2;
@@ -96,16 +95,6 @@ package tqm_reg_pkg;
       4'd9: data = {cfg.sweep.step, cfg.sweep.range};
       4'd10: data = {16'd0, cfg.sweep.dwell};
       4'd11: data = {8'd0, cfg.freeze.hangover, cfg.freeze.max_len, cfg.freeze.imp_shift};
-      4'd12: begin
-        data = {
-          3'd0,
-          cfg.car_lock_gain.ki_shift,
-          cfg.car_lock_gain.ki_mant,
-          3'd0,
-          cfg.car_lock_gain.kp_shift,
-          cfg.car_lock_gain.kp_mant
-        };
-      end
       default: data = '0;
     endcase
     return data;
@@ -161,12 +150,6 @@ package tqm_reg_pkg;
         next.freeze.max_len   = data[15:4];
         next.freeze.hangover  = data[23:16];
       end
-      4'd12: begin
-        next.car_lock_gain.kp_mant  = data[7:0];
-        next.car_lock_gain.kp_shift = data[12:8];
-        next.car_lock_gain.ki_mant  = data[23:16];
-        next.car_lock_gain.ki_shift = data[28:24];
-      end
       default: next = cfg;
     endcase
     return next;
@@ -187,7 +170,6 @@ package tqm_reg_pkg;
     cfg = cfg_write(cfg, 4'd9, RstSweepRange);
     cfg = cfg_write(cfg, 4'd10, RstSweepDwell);
     cfg = cfg_write(cfg, 4'd11, RstFreeze);
-    cfg = cfg_write(cfg, 4'd12, RstCarLock);
     return cfg;
   endfunction
 
