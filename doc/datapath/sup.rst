@@ -110,8 +110,7 @@ The hangover count follows the impulse flag:
 The unit writes for the next symbol of the channel:
 
 * ``mode`` = the modes of s' from the state table, with ``freeze`` = (H' > 0),
-  ``reseed`` = 1 when the freeze reached ``max_len``, ``sweep_next`` =
-  (s' = COLD) and ``sweep_skip`` = 0
+  and ``reseed`` = 1 when the freeze reached ``max_len``
 * ``dfe_on`` = 1 in TRACK only once the new ``timer`` is at least 2000,
   because a DFE that adapts from the first LMS symbol feeds decision
   errors back at 256-QAM
@@ -119,16 +118,13 @@ The unit writes for the next symbol of the channel:
   TRACK once it is at least 3000, and in LOCKED and WARM. The equalizer
   then adds 2 to every step shift (CMA, FFE and DFE), a quarter of the
   preset step.
-* ``lock_preset`` = 1 in LOCKED and WARM, which selects the carrier loop
-  gains of ``car_lock_gain`` (w_n T = 0.03) in place of ``car_gain``
-  (w_n T = 0.015)
 * in WARM, ``eq_mode`` = EQ_HOLD and ``car_mode`` = CAR_FD while the new
   ``timer`` is below 512, and EQ_LMS and CAR_DD from then on
 * ``save`` = 1 when s = s' = LOCKED, ``mer_new`` is set, ``mer_db`` >=
   ``save_mer`` and ``gate.freeze`` is low
 * ``restore`` = 1 when s' = WARM and s is not WARM
-* ``first`` = 1 when s' is WARM or COLD and differs from s, so the first
-  beat of every warm or cold reacquisition carries FIRST
+* ``first`` = 1 exactly when ``ev_lock_loss`` is raised, so the first beat
+  after every loss of lock carries FIRST
 
 Divergence takes precedence over every other exit of the symbol, and it
 clears ``save``. Its run continues across the changes between ACQUIRE,

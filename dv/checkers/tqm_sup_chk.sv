@@ -78,10 +78,6 @@ module tqm_sup_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         mode[c].state inside {SUP_LOCKED, SUP_WARM} |-> mode[c].fine);
 
-    a_lock_preset_by_state :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        mode[c].lock_preset == (mode[c].state inside {SUP_LOCKED, SUP_WARM}));
-
     a_cold_holds :
     assert property (@(posedge clk) disable iff (!rst_n)
         mode[c].state == SUP_COLD |-> mode[c].eq_mode == EQ_HOLD && mode[c].car_mode == CAR_HOLD);

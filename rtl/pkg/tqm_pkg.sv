@@ -194,11 +194,8 @@ package tqm_pkg;
     logic        dfe_on;
     car_mode_e   car_mode;
     logic        freeze;         // hangover of an earlier impulse
-    logic        sweep_next;     // step the sweep at this slot
-    logic        sweep_skip;     // and skip the old position for one pass
     logic        reseed;         // reseed the AGC power references
     logic        fine;           // equalizer step shifts grow by 2
-    logic        lock_preset;    // carrier loop takes CAR_LOCK
   } mode_t;
 
   // ---------------------------------------------------------------------------

@@ -49,6 +49,7 @@ module tqm_sup
     levels_t        lock;
     logic [7:0]     hangover;
     logic [11:0]    max_len;
+    qam_e           qam;
   } desc_t;
 
   typedef struct packed {
@@ -79,6 +80,8 @@ module tqm_sup
     logic handover;
     logic expired;
     logic lock;
+    logic track_fail;
+    logic warm_fail;
     logic save;
     logic loss;
     logic timeout;
@@ -143,7 +146,8 @@ module tqm_sup
               track_timeout: slot.slot.cfg.lock.track_timeout
           },
           hangover: slot.slot.cfg.freeze.hangover,
-          max_len: slot.slot.cfg.freeze.max_len
+          max_len: slot.slot.cfg.freeze.max_len,
+          qam: slot.slot.cfg.mode.qam
       };
     end
     for (int unsigned j = 1; j < DescHold; j++) begin
@@ -211,20 +215,42 @@ module tqm_sup
   // ---------------------------------------------------------------------------
   // Threshold comparisons and counts
   // ---------------------------------------------------------------------------
-  cmp_t    cmp_q;
-  inc_t    inc_q;
-  inc_t    inc;
-  levels_t lock;
-  gate_t   slot_gate;
+  cmp_t       cmp_q;
+  inc_t       inc_q;
+  inc_t       inc;
+  levels_t    lock;
+  gate_t      slot_gate;
+  sup_state_e state;
+  timer_t     timer;
+  logic       fd_needed;
+  timer_t     track_fail;
+  logic       window;
 
-  assign lock      = desc_q[12].lock;
-  assign slot_gate = gate_q[6];
+  assign lock       = desc_q[12].lock;
+  assign slot_gate  = gate_q[6];
+  assign fd_needed  = (desc_q[12].qam != QAM32) && (desc_q[12].qam != QAM128);
+  assign track_fail = (desc_q[12].qam == QAM256) ? TrackFail256 : TrackFail;
+  assign window     = met_q[0].mer_new;
+
+  // A symbol in an undefined encoding runs as one in ACQUIRE with a zero
+  // count.
+  always_comb begin
+    state = desc_q[12].state;
+    timer = ctx_q[1].timer;
+    if (desc_q[12].state > SUP_COLD) begin
+      state = SUP_ACQUIRE;
+      timer = '0;
+    end
+  end
 
   // The timer and the run of frozen symbols saturate, so a zero timeout or
   // max_len never ends the state or the freeze.
   always_comb begin
-    inc.timer  = (&ctx_q[1].timer) ? ctx_q[1].timer : ctx_q[1].timer + 1'b1;
-    inc.div    = diverging(met_q[0].tap_energy, met_q[0].cma_cost) ? ctx_q[1].div + 1'b1 : '0;
+    inc.timer = (&timer) ? timer : timer + 1'b1;
+    inc.div   = '0;
+    if (diverging(met_q[0].tap_energy, met_q[0].cma_cost)) begin
+      inc.div = (&ctx_q[1].div) ? ctx_q[1].div : ctx_q[1].div + 1'b1;
+    end
     inc.frozen = '0;
     if (slot_gate.freeze) begin
       inc.frozen = (&ctx_q[1].frozen) ? ctx_q[1].frozen : ctx_q[1].frozen + 1'b1;
@@ -239,18 +265,21 @@ module tqm_sup
     if (live_q[TCmp]) begin
       cmp_q <= '{
           handover:
-          met_q[0].fd_lock
-          && (
+          (
+          met_q[0].fd_lock || !fd_needed
+          ) && (
           inc.timer >= AcqSettle
           ) && (
           17'(met_q[0].mer_db) + 17'(AcqMargin) >= 17'(lock.lock_mer)
           ),
           expired: met_q[0].sweep_expired,
-          lock: met_q[0].mer_new && (met_q[0].mer_db >= lock.lock_mer),
-          save: met_q[0].mer_new && (met_q[0].mer_db >= lock.save_mer),
+          lock: window && (met_q[0].mer_db >= lock.lock_mer),
+          track_fail: window && (inc.timer >= track_fail),
+          warm_fail: window && (inc.timer >= WarmFail),
+          save: window && (met_q[0].mer_db >= lock.save_mer),
           loss: (met_q[0].err_short > lock.loss_err) || slot_gate.loss,
           timeout: (lock.track_timeout != '0) && (inc.timer >= {lock.track_timeout, 8'd0}),
-          settled: ctx_q[1].timer >= WarmSettle,
+          settled: inc.timer >= WarmSettle,
           band_ok: met_q[0].band_ok,
           freeze_end: (desc_q[12].max_len != '0) && (inc.frozen >= desc_q[12].max_len)
       };
@@ -261,20 +290,18 @@ module tqm_sup
   // ---------------------------------------------------------------------------
   // Next state and counts
   // ---------------------------------------------------------------------------
-  next_t                  next;
-  next_t                  next_q;
-  logic       [HoldW-1:0] hold;
-  sup_state_e             state;
-  logic                   active;
-  logic                   saved_valid;
+  next_t             next;
+  next_t             next_q;
+  logic  [HoldW-1:0] hold;
+  logic              active;
+  logic              saved_valid;
 
-  assign state       = desc_q[12].state;
   assign hold        = ctx_q[2].hold;
   assign active      = (state != SUP_OFF) && (state != SUP_COLD);
   assign saved_valid = mode.saved_valid[desc_q[12].ch];
 
-  // State table. A symbol in an undefined encoding runs as one in ACQUIRE
-  // with a zero count.
+  // State table, with the lock window of TRACK and WARM ahead of their
+  // failed windows and timeouts
   always_comb begin
     next       = '0;
     next.state = state;
@@ -295,6 +322,8 @@ module tqm_sup
       SUP_TRACK: begin
         if (cmp_q.lock) begin
           next.state = cmp_q.band_ok ? SUP_LOCKED : SUP_COLD;
+        end else if (cmp_q.track_fail) begin
+          next.state = SUP_ACQUIRE;
         end else if (cmp_q.timeout) begin
           next.state = SUP_COLD;
         end else begin
@@ -311,14 +340,11 @@ module tqm_sup
       SUP_WARM: begin
         if (cmp_q.lock && cmp_q.settled) begin
           next.state = cmp_q.band_ok ? SUP_LOCKED : SUP_COLD;
-        end else if (cmp_q.timeout) begin
+        end else if (cmp_q.warm_fail || cmp_q.timeout) begin
           next.state = SUP_COLD;
         end else begin
           next.timer = inc_q.timer;
         end
-      end
-      SUP_COLD: begin
-        next.state = SUP_ACQUIRE;
       end
       default: begin
         next.state = SUP_ACQUIRE;
@@ -328,7 +354,7 @@ module tqm_sup
     // Divergence overrides every other exit of an active state
     if (active) begin
       next.div = inc_q.div;
-      if (inc_q.div == DivRun) begin
+      if (inc_q.div >= DivRun) begin
         next.state      = SUP_COLD;
         next.timer      = '0;
         next.div        = '0;
@@ -342,7 +368,7 @@ module tqm_sup
     next.ev_warm      = (state != SUP_WARM) && (next.state == SUP_WARM);
     next.ev_cold      = (state != SUP_COLD) && (next.state == SUP_COLD);
     next.restore      = next.ev_warm;
-    next.first        = next.ev_warm || next.ev_cold;
+    next.first        = next.ev_lock_loss;
 
     // Freeze hangover, ended by the longest freeze with a reseed of the AGC
     next.ev_impulse   = slot_gate.impulse && (hold == '0);
@@ -401,7 +427,6 @@ module tqm_sup
   logic       [ChW-1:0] ch;
   logic                 enabled;
   sup_state_e           state_final;
-  logic                 stay;
   timer_t               timer_final;
   mode_t                mode_off;
 
@@ -409,8 +434,7 @@ module tqm_sup
   assign ch          = desc_q[13].ch;
   assign enabled     = csr.enable[ch];
   assign state_final = enabled ? next_q.state : SUP_OFF;
-  assign stay        = enabled && (next_q.state == desc_q[13].state);
-  assign timer_final = stay ? next_q.timer : '0;
+  assign timer_final = enabled ? next_q.timer : '0;
   assign mode_off    = state_mode(SUP_OFF, '0, next_q.hold != '0, next_q.reseed);
 
   // ---------------------------------------------------------------------------

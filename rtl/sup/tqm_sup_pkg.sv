@@ -21,11 +21,14 @@ package tqm_sup_pkg;
   // ---------------------------------------------------------------------------
   localparam timer_t AcqSettle = 24'd2048;  // ACQUIRE symbols before the hand-over
   localparam logic [15:0] AcqMargin = 16'd768;  // hand-over 3 dB below the lock MER
-  localparam timer_t AcqFine = 24'd4096;  // ACQUIRE symbols before the fine CMA step
+  localparam timer_t AcqFine = 24'd2048;  // ACQUIRE symbols before the fine CMA step
   localparam timer_t TrackDfe = 24'd2000;  // TRACK symbols before the DFE joins
   localparam timer_t TrackFine = 24'd3000;  // TRACK symbols before the fine LMS step
+  localparam timer_t TrackFail = 24'd3072;  // TRACK symbols before a window can fail it
+  localparam timer_t TrackFail256 = 24'd4096;  // the same at 256-QAM
   localparam timer_t WarmHold = 24'd512;  // WARM symbols on held coefficients
   localparam timer_t WarmSettle = 24'd1536;  // WARM symbols before a lock
+  localparam timer_t WarmFail = 24'd2560;  // WARM symbols before a window can fail it
   localparam logic [DivW-1:0] DivRun = 9'd256;  // diverged symbols to COLD
   localparam logic [15:0] TapHigh = 16'd16384;  // tap energy 4.0
   localparam logic [15:0] TapLow = 16'd256;  // tap energy 1/16
@@ -39,12 +42,9 @@ package tqm_sup_pkg;
   function automatic mode_t state_mode(input sup_state_e state, input timer_t timer,
                                        input logic freeze, input logic reseed);
     mode_t mode;
-    mode.state       = state;
-    mode.freeze      = freeze;
-    mode.reseed      = reseed;
-    mode.sweep_next  = (state == SUP_COLD);
-    mode.sweep_skip  = 1'b0;
-    mode.lock_preset = (state == SUP_LOCKED) || (state == SUP_WARM);
+    mode.state  = state;
+    mode.freeze = freeze;
+    mode.reseed = reseed;
     case (state)
       SUP_ACQUIRE: begin
         mode.eq_mode  = EQ_CMA;

@@ -31,11 +31,15 @@ module tqm_sup_tb;
   // Hand-over, step and WARM counts
   localparam int RefAcqSettle = 2048;
   localparam int RefAcqMargin = 768;  // 3 dB in Q8.8
-  localparam int RefAcqFine = 4096;
+  localparam int RefAcqFine = 2048;
   localparam int RefTrackDfe = 2000;
   localparam int RefTrackFine = 3000;
+  localparam int RefTrackFail = 3072;
+  localparam int RefTrackFail256 = 4096;
   localparam int RefWarmHold = 512;
   localparam int RefSettle = 1536;
+  localparam int RefWarmFail = 2560;
+  localparam int RefDivMax = 511;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and interfaces
@@ -135,6 +139,7 @@ module tqm_sup_tb;
   int                       seq        [Channels];
   int                       burst      [Channels];
   int                       timeouts   [Channels];
+  qam_e                     qam        [Channels];
   bit                       ctx_valid  [Channels];
   sup_state_e               exp_state  [Channels];
   bit                       exp_freeze [Channels];
@@ -160,18 +165,23 @@ module tqm_sup_tb;
     return s == SUP_TRACK || s == SUP_LOCKED || s == SUP_WARM;
   endfunction
 
-  function automatic void reference(ref rec_t r, input int track_timeout, input bit en);
+  function automatic void reference(ref rec_t r, input int track_timeout, input qam_e code,
+                                    input bit en);
     count_t     c;
     count_t     n;
     bit         lock_window;
     bit         diverged;
     bit         freeze_end;
+    bit         fd_needed;
+    int         track_fail;
     sup_state_e s;
 
     c = r.init ? '{0, 0, 0, 0} : counts[r.ch];
     s = r.state;
     n = '{0, 0, 0, 0};
     lock_window = r.mer_new && r.mer_db >= LockMer;
+    fd_needed = !(code inside {QAM32, QAM128});
+    track_fail = (code == QAM256) ? RefTrackFail256 : RefTrackFail;
     r.next = s;
     r.save = 0;
 
@@ -179,19 +189,22 @@ module tqm_sup_tb;
     else if (s == SUP_COLD) r.next = SUP_ACQUIRE;
     else if (s == SUP_ACQUIRE) begin
       n.timer = c.timer + 1;
-      if (r.fd_lock && n.timer >= RefAcqSettle && r.mer_db >= LockMer - RefAcqMargin)
+      if ((r.fd_lock || !fd_needed) && n.timer >= RefAcqSettle &&
+          r.mer_db >= LockMer - RefAcqMargin)
         r.next = SUP_TRACK;
       else if (r.expired) r.next = SUP_COLD;
     end else if (s == SUP_TRACK) begin
       n.timer = c.timer + 1;
       if (lock_window) r.next = r.band_ok ? SUP_LOCKED : SUP_COLD;
+      else if (r.mer_new && n.timer >= track_fail) r.next = SUP_ACQUIRE;
       else if (track_timeout > 0 && n.timer >= 256 * track_timeout) r.next = SUP_COLD;
     end else if (s == SUP_LOCKED) begin
       if (r.err_short > LossErr || r.gate.loss) r.next = r.saved_valid ? SUP_WARM : SUP_COLD;
       else r.save = r.mer_new && r.mer_db >= SaveMer && !r.gate.freeze;
     end else if (s == SUP_WARM) begin
       n.timer = c.timer + 1;
-      if (lock_window && c.timer >= RefSettle) r.next = r.band_ok ? SUP_LOCKED : SUP_COLD;
+      if (lock_window && n.timer >= RefSettle) r.next = r.band_ok ? SUP_LOCKED : SUP_COLD;
+      else if (r.mer_new && n.timer >= RefWarmFail) r.next = SUP_COLD;
       else if (track_timeout > 0 && n.timer >= 256 * track_timeout) r.next = SUP_COLD;
     end
 
@@ -199,8 +212,8 @@ module tqm_sup_tb;
     diverged = 0;
     if (s != SUP_OFF && s != SUP_COLD) begin
       if (r.tap_energy > RefTapHigh || r.tap_energy < RefTapLow || r.cma_cost > RefCostHigh)
-        n.div = c.div + 1;
-      if (n.div == RefDivRun) begin
+        n.div = (c.div < RefDivMax) ? c.div + 1 : RefDivMax;
+      if (n.div >= RefDivRun) begin
         diverged = 1;
         r.next   = SUP_COLD;
         r.save   = 0;
@@ -233,7 +246,7 @@ module tqm_sup_tb;
     r.ev_cold      = r.next == SUP_COLD && s != SUP_COLD;
     r.ev_diverge   = diverged && en;
     r.restore      = r.ev_warm;
-    r.next_first   = r.ev_warm || r.ev_cold;
+    r.next_first   = r.ev_lock_loss;
     r.count        = n;
   endfunction
 
@@ -245,15 +258,12 @@ module tqm_sup_tb;
     m.state = s;
     m.freeze = freeze;
     m.reseed = reseed;
-    m.sweep_next = (s == SUP_COLD);
-    m.sweep_skip = 1'b0;
     m.eq_mode = (s == SUP_ACQUIRE) ? EQ_CMA : (lms_state(s) && !warm_hold) ? EQ_LMS : EQ_HOLD;
     m.dfe_on = (s == SUP_TRACK) ? timer >= RefTrackDfe : lms_state(s);
     m.car_mode = (s == SUP_ACQUIRE || warm_hold) ? CAR_FD : lms_state(s) ? CAR_DD : CAR_HOLD;
-    m.fine        = (s == SUP_ACQUIRE) ? timer >= RefAcqFine :
-                    (s == SUP_TRACK) ? timer >= RefTrackFine :
-                    (s == SUP_LOCKED || s == SUP_WARM);
-    m.lock_preset = (s == SUP_LOCKED || s == SUP_WARM);
+    m.fine = (s == SUP_ACQUIRE) ? timer >= RefAcqFine :
+             (s == SUP_TRACK) ? timer >= RefTrackFine :
+             (s == SUP_LOCKED || s == SUP_WARM);
     return m;
   endfunction
 
@@ -375,6 +385,7 @@ module tqm_sup_tb;
     rec_t  r;
     mode_t m;
     bit    en;
+    bit    long_stay;
 
     r.live  = 1;
     r.ch    = ch;
@@ -408,7 +419,7 @@ module tqm_sup_tb;
     en = $urandom_range(0, (m.state inside {SUP_ACQUIRE, SUP_TRACK, SUP_WARM}) ? 39999 : 1999) != 0;
     if (!en) enable[ch] = 1'b0;
 
-    reference(r, timeouts[ch], en);
+    reference(r, timeouts[ch], qam[ch], en);
     counts[ch] = r.count;
 
     exp_state[ch]   = r.next;
@@ -420,8 +431,11 @@ module tqm_sup_tb;
 
     if (r.next != r.state) begin
       linger[ch] = $urandom_range(0, 4) == 0 ? 0 : $urandom_range(20, 400);
-      // long stays reach the fine step in ACQUIRE and TRACK
-      if ($urandom_range(0, 3) == 0) linger[ch] = $urandom_range(3900, 4400);
+      // Long stays reach the fine step in ACQUIRE and TRACK, and the failed
+      // window of TRACK at 256-QAM.
+      long_stay  = $urandom_range(0, 3) == 0;
+      if (r.next == SUP_TRACK && qam[ch] == QAM256) long_stay |= $urandom_range(0, 1);
+      if (long_stay) linger[ch] = $urandom_range(3900, 4700);
       goal[ch] = pick_goal(r.next);
     end else if (--linger[ch] < -400) begin
       // a goal that cannot be reached under this channel's timeout
@@ -435,6 +449,16 @@ module tqm_sup_tb;
     if (r.state == SUP_ACQUIRE && r.next == SUP_TRACK && r.expired)
       count_hit("hand-over ahead of expiry");
     if (r.state == SUP_ACQUIRE && r.next == SUP_COLD && !r.ev_diverge) count_hit("dwell expiry");
+    if (r.state == SUP_ACQUIRE && r.next == SUP_TRACK && !r.fd_lock)
+      count_hit("hand-over without detector lock");
+    if (r.state == SUP_TRACK && r.next == SUP_ACQUIRE && !r.ev_diverge)
+      count_hit($sformatf("failed window in TRACK at %s", qam[ch] == QAM256 ? "256" : "other"));
+    if (r.state == SUP_WARM && r.next == SUP_COLD && !r.ev_diverge && r.mer_new &&
+        r.mer_db < LockMer)
+      count_hit("failed window in WARM");
+    if (r.state == SUP_TRACK && r.next == SUP_COLD && !r.ev_diverge &&
+        !(r.mer_new && r.mer_db >= LockMer) && 256 * timeouts[ch] > RefTrackFine)
+      count_hit("TRACK timeout after the fine step");
     if (m.state == SUP_ACQUIRE && m.fine) count_hit("fine CMA step");
     if (m.state == SUP_TRACK && m.dfe_on && !m.fine) count_hit("DFE joins in TRACK");
     if (m.state == SUP_TRACK && m.fine) count_hit("fine LMS step in TRACK");
@@ -595,6 +619,7 @@ module tqm_sup_tb;
         d.cfg.freeze.hangover = 8'(Hangover);
         d.cfg.freeze.max_len = 12'(MaxLen);
         d.cfg.freeze.imp_shift = 4'd3;
+        d.cfg.mode.qam = qam[r.ch];
         slot.slot <= d;
       end
 
@@ -638,7 +663,7 @@ module tqm_sup_tb;
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
-  localparam int NumRequired = 30;
+  localparam int NumRequired = 36;
 
   string required[NumRequired] = '{
       "SUP_OFF to SUP_ACQUIRE",
@@ -670,7 +695,13 @@ module tqm_sup_tb;
       "DFE joins in TRACK",
       "fine LMS step in TRACK",
       "WARM on held coefficients",
-      "WARM on LMS"
+      "WARM on LMS",
+      "SUP_TRACK to SUP_ACQUIRE",
+      "hand-over without detector lock",
+      "failed window in TRACK at 256",
+      "failed window in TRACK at other",
+      "failed window in WARM",
+      "TRACK timeout after the fine step"
   };
 
   initial begin
@@ -695,9 +726,12 @@ module tqm_sup_tb;
       exp_save[ch]    = 0;
       exp_restore[ch] = 0;
       exp_first[ch]   = 0;
-      // no timeout, a WARM timeout ahead of the settling, and two beyond the
-      // fine step of TRACK
-      timeouts[ch]    = (ch % 4 == 0) ? 0 : (ch % 4 == 1) ? 2 : 14 + ch % 2;
+      // No timeout, a WARM timeout ahead of the settling, one at the first
+      // failed window of TRACK, and one between the fine step and the
+      // failed window at 256-QAM. The constellation sets only the detector
+      // term of the hand-over and the TRACK limit.
+      timeouts[ch]    = (ch % 4 == 0) ? 0 : (ch % 4 == 1) ? 2 : (ch % 4 == 2) ? 12 : 15;
+      qam[ch]         = qam_e'((3 * ch) % 5);
     end
     foreach (recs[k]) recs[k].live = 0;
     slot.valid   = 1'b0;
