@@ -109,7 +109,7 @@ The hangover count follows the impulse flag:
 
 The unit writes for the next symbol of the channel:
 
-* ``mode`` = the modes of s' from the state table, with ``freeze`` = (H' > 0),
+* ``mode`` = the modes of s' from the state table, with ``freeze`` = (H' > 0)
   and ``reseed`` = 1 when the freeze reached ``max_len``
 * ``dfe_on`` = 1 in TRACK only once the new ``timer`` is at least 2000,
   because a DFE that adapts from the first LMS symbol feeds decision
@@ -129,10 +129,9 @@ The unit writes for the next symbol of the channel:
 Divergence takes precedence over every other exit of the symbol, and it
 clears ``save``. Its run continues across the changes between ACQUIRE,
 TRACK, LOCKED and WARM and restarts from 0 in OFF and COLD. In WARM the lock
-test compares the ``timer`` read from the context, that is the symbols in
-WARM before this one, and the timeout compares ``timer`` + 1, as in TRACK.
-The lock window of TRACK or WARM with ``band_ok`` clear leads to COLD ahead
-of the timeout.
+test and the timeout both compare t, as in TRACK. The lock window of TRACK
+or WARM with ``band_ok`` clear leads to COLD ahead of the failed window and
+the timeout.
 
 In ACQUIRE the hand-over takes precedence over ``met.sweep_expired``, which
 otherwise leads to COLD, and ``sweep_expired`` is ignored in every other

@@ -11,7 +11,7 @@ module tqm_sup_tb;
   // Run length and stimulus settings
   // ---------------------------------------------------------------------------
   localparam int Channels = 14;  // one slot every 4 cycles, 56 apart
-  localparam int RunSlots = 480000;
+  localparam int RunSlots = 800000;
   localparam int Ring = 64;
   localparam int MerPeriod = 32;  // symbols per MER window
   localparam int Hangover = 6;
@@ -279,10 +279,16 @@ module tqm_sup_tb;
     int roll = $urandom_range(0, 99);
     case (s)
       SUP_ACQUIRE: return (roll < 85) ? GoalPass : (roll < 95) ? GoalExpire : GoalDiverge;
-      SUP_TRACK, SUP_WARM: begin
+      SUP_TRACK: begin
         if (roll < 55) return GoalPass;
         if (roll < 78) return GoalBand;
         if (roll < 88) return GoalTimeout;
+        return GoalDiverge;
+      end
+      SUP_WARM: begin
+        if (roll < 40) return GoalPass;
+        if (roll < 75) return GoalBand;
+        if (roll < 80) return GoalTimeout;
         return GoalDiverge;
       end
       SUP_LOCKED: begin
@@ -332,7 +338,7 @@ module tqm_sup_tb;
         if (g == GoalBand) r.band_ok = 0;
         else r.band_ok = $urandom_range(0, 3) != 0;
         // windows on both sides of the settling count
-        if (r.state == SUP_WARM && counts[ch].timer inside {RefSettle - 1, RefSettle} &&
+        if (r.state == SUP_WARM && counts[ch].timer inside {RefSettle - 2, RefSettle - 1} &&
             $urandom_range(
                 0, 1
             ) == 0)
@@ -385,7 +391,6 @@ module tqm_sup_tb;
     rec_t  r;
     mode_t m;
     bit    en;
-    bit    long_stay;
 
     r.live  = 1;
     r.ch    = ch;
@@ -416,7 +421,7 @@ module tqm_sup_tb;
 
     // A channel disabled in flight leaves to OFF at its write. It is rare in
     // the states that need thousands of symbols to leave.
-    en = $urandom_range(0, (m.state inside {SUP_ACQUIRE, SUP_TRACK, SUP_WARM}) ? 39999 : 1999) != 0;
+    en = $urandom_range(0, (m.state inside {SUP_ACQUIRE, SUP_TRACK, SUP_WARM}) ? 39999 : 999) != 0;
     if (!en) enable[ch] = 1'b0;
 
     reference(r, timeouts[ch], qam[ch], en);
@@ -431,12 +436,16 @@ module tqm_sup_tb;
 
     if (r.next != r.state) begin
       linger[ch] = $urandom_range(0, 4) == 0 ? 0 : $urandom_range(20, 400);
-      // Long stays reach the fine step in ACQUIRE and TRACK, and the failed
-      // window of TRACK at 256-QAM.
-      long_stay  = $urandom_range(0, 3) == 0;
-      if (r.next == SUP_TRACK && qam[ch] == QAM256) long_stay |= $urandom_range(0, 1);
-      if (long_stay) linger[ch] = $urandom_range(3900, 4700);
-      goal[ch] = pick_goal(r.next);
+      // Long stays reach the fine step in ACQUIRE and TRACK and the failed
+      // windows of TRACK and WARM.
+      goal[ch]   = pick_goal(r.next);
+      if (r.next inside {SUP_ACQUIRE, SUP_TRACK} && $urandom_range(0, 3) == 0) begin
+        linger[ch] = $urandom_range(3900, 4700);
+      end
+      if (r.next == SUP_WARM && $urandom_range(0, 2) == 0) begin
+        linger[ch] = $urandom_range(2600, 3200);
+        goal[ch]   = GoalPass;
+      end
     end else if (--linger[ch] < -400) begin
       // a goal that cannot be reached under this channel's timeout
       linger[ch] = $urandom_range(0, 700);
@@ -451,8 +460,10 @@ module tqm_sup_tb;
     if (r.state == SUP_ACQUIRE && r.next == SUP_COLD && !r.ev_diverge) count_hit("dwell expiry");
     if (r.state == SUP_ACQUIRE && r.next == SUP_TRACK && !r.fd_lock)
       count_hit("hand-over without detector lock");
-    if (r.state == SUP_TRACK && r.next == SUP_ACQUIRE && !r.ev_diverge)
-      count_hit($sformatf("failed window in TRACK at %s", qam[ch] == QAM256 ? "256" : "other"));
+    if (r.state == SUP_TRACK && r.next == SUP_ACQUIRE && !r.ev_diverge) begin
+      if (qam[ch] == QAM256) count_hit("failed window in TRACK at 256");
+      else count_hit("failed window in TRACK at other");
+    end
     if (r.state == SUP_WARM && r.next == SUP_COLD && !r.ev_diverge && r.mer_new &&
         r.mer_db < LockMer)
       count_hit("failed window in WARM");
@@ -726,12 +737,12 @@ module tqm_sup_tb;
       exp_save[ch]    = 0;
       exp_restore[ch] = 0;
       exp_first[ch]   = 0;
-      // No timeout, a WARM timeout ahead of the settling, one at the first
-      // failed window of TRACK, and one between the fine step and the
-      // failed window at 256-QAM. The constellation sets only the detector
-      // term of the hand-over and the TRACK limit.
+      // No timeout, a WARM timeout ahead of the settling, one between the
+      // fine step and the failed window of TRACK at 256-QAM, and one beyond
+      // the failed windows at the other constellations. The constellation
+      // sets only the detector term of the hand-over and the TRACK limit.
       timeouts[ch]    = (ch % 4 == 0) ? 0 : (ch % 4 == 1) ? 2 : (ch % 4 == 2) ? 12 : 15;
-      qam[ch]         = qam_e'((3 * ch) % 5);
+      qam[ch]         = (ch % 2 == 0) ? QAM256 : qam_e'((ch / 2) % 4);
     end
     foreach (recs[k]) recs[k].live = 0;
     slot.valid   = 1'b0;
