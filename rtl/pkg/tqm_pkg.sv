@@ -178,8 +178,7 @@ package tqm_pkg;
     cfg_sweep_t    sweep;
     cfg_lock_t     lock;
     cfg_adapt_t    adapt;
-    cfg_car_gain_t car_lock_gain;  // LOCKED and WARM
-    cfg_car_gain_t car_gain;       // every other state
+    cfg_car_gain_t car_gain;
     cfg_tim_gain_t tim_gain;
     logic [15:0]   rate_ratio;   // Rs/Fs, U0.16
     logic [31:0]   tim_step;     // Fs/(2 Rs), U8.24 samples per half symbol
@@ -195,11 +194,8 @@ package tqm_pkg;
     logic        dfe_on;
     car_mode_e   car_mode;
     logic        freeze;         // hangover of an earlier impulse
-    logic        sweep_next;     // step the sweep at this slot
-    logic        sweep_skip;     // and skip the old position for one pass
     logic        reseed;         // reseed the AGC power references
     logic        fine;           // equalizer step shifts grow by 2
-    logic        lock_preset;    // carrier loop takes CAR_LOCK
   } mode_t;
 
   // ---------------------------------------------------------------------------
