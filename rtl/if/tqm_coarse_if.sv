@@ -6,10 +6,7 @@ interface tqm_coarse_if;
   import tqm_pkg::*;
 
   // Strobe for the bound checkers, the consumer works on fixed cycles
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-variable"
   logic                        valid;
-`pragma diagnostic pop
   logic signed [PhaseAccW-1:0] freq;  // cycles per input sample, 2^-24
 
   modport src(output valid, output freq);

@@ -6,10 +6,7 @@ interface tqm_err_if;
   import tqm_pkg::*;
 
   // Strobe for the bound checkers, the consumer works on fixed cycles
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-variable"
   logic  valid;
-`pragma diagnostic pop
   cplx_t ffe;  // slicer error rotated back into the FFE domain
   cplx_t dfe;  // slicer error in the derotated domain
 

@@ -6,10 +6,7 @@ interface tqm_mixwin_if;
   import tqm_pkg::*;
 
   // Strobe for the bound checkers, the consumer works on fixed cycles
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-variable"
   logic       valid;
-`pragma diagnostic pop
   mix_t [3:0] smp;  // oldest first
 
   modport src(output valid, output smp);

@@ -8,10 +8,7 @@ interface tqm_seg_if #(
     parameter int unsigned Width = 8
 );
   // Strobe for the bound checkers, the consumer works on fixed cycles
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-variable"
   logic             rd_valid;
-`pragma diagnostic pop
   logic [Width-1:0] rd_data;
   logic             wr_valid;
   logic [Width-1:0] wr_data;

@@ -476,10 +476,7 @@ module tqm_reg
   assign prdata = snap_sel_q ? snap.rd_data : prdata_q;
 
   // Protection attributes are accepted and not checked
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-variable"
   logic unused_prot;
-`pragma diagnostic pop
   assign unused_prot = ^pprot;
 
 endmodule

@@ -113,10 +113,7 @@ module tqm_top
     );
   end else begin : g_no_snap
     // Control words of the register block have no reader in this build
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-variable"
     logic unused_snap;
-`pragma diagnostic pop
     assign unused_snap       = ^{snap_link.start, snap_link.ch, snap_link.rd_addr};
     assign snap_link.busy    = 1'b0;
     assign snap_link.done    = 1'b0;

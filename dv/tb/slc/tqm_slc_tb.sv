@@ -273,9 +273,9 @@ module tqm_slc_tb;
              m.mer);
     end
     if (!r.freeze) begin
-      m.sum += e2;
+      m.sum = m.sum + e2;
       m.count++;
-      m.eshort += ((32 * e2 - m.eshort) >>> 5);
+      m.eshort = m.eshort + ((32 * e2 - m.eshort) >>> 5);
     end
     if (int'(err_short) != int'(m.eshort >> 11)) begin
       errors++;
