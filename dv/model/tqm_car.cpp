@@ -88,6 +88,8 @@ void Carrier::start(const Slot &slot, bool freeze)
     }
     hold_ = freeze || (slot.mode.car_mode != CAR_FD && slot.mode.car_mode != CAR_DD);
     freeze_ = freeze;
+    jump_seen_ = ctx_.jump_seen;
+    jump_dir_ = ctx_.jump_dir;
 
     // Sweep step with the detector lock of the channel's previous symbol
     sweep_off_ = sweep_.update(slot.mode.state, ctx_.fd.locked(), *slot.cfg);
@@ -168,6 +170,8 @@ void Carrier::update(const cplx &y, const cplx &a, const cplx &e)
     // Phase-jump detector on the raw error, cleared outside CAR_DD
     const bool jump_clear = slot.init || slot.mode.car_mode != CAR_DD;
     jump_ = jump_update(ctx_.jump, pd_, jump_clear, freeze_);
+    ctx_.jump_seen = jump_.jump;
+    ctx_.jump_dir = jump_.dir;
     const uint64_t phi1 = wrap((int64_t)phi0_ + asr(i2, 8) + p, 24);
 
     // Error rotation with the derotation angle

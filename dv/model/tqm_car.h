@@ -51,6 +51,8 @@ struct CarContext {
     int64_t save_fine = 0;
     int64_t save_coarse = 0;
     int64_t slope = 0;
+    bool jump_seen = false;
+    bool jump_dir = false;
     FdState fd;
     JumpState jump;
 };
@@ -78,8 +80,9 @@ public:
     int64_t car_freq() const { return i1_; }
     bool fd_lock() const { return fd_.lock; }
     bool sweep_expired() const { return sweep_.expired(); }
-    bool phase_jump() const { return jump_.jump; }
-    bool phase_dir() const { return jump_.dir; }
+    // Jump report of the channel's previous symbol
+    bool phase_jump() const { return jump_seen_; }
+    bool phase_dir() const { return jump_dir_; }
     const SweepEntry &sweep() const { return sweep_.entry(); }
 
 private:
@@ -87,6 +90,8 @@ private:
     const Slot *slot_ = nullptr;
     bool hold_ = false;
     bool freeze_ = false;
+    bool jump_seen_ = false;
+    bool jump_dir_ = false;
     uint64_t phi0_ = 0;
     int64_t i1_ = 0;
     int64_t f1_ = 0;
