@@ -256,6 +256,12 @@ form mag2 of each operand (I part for the first, Q part for the second).
 Every lane operation of a slot falls on a fixed cycle after issue, as listed
 below, so every lane serves at most one slot in any cycle.
 
+The operands and the operation are selected and registered in the cycle
+before the lane cycle, so the slot strobes that steer the selection end at
+the operand registers. The DFE update products take their operands from the
+EQ read data in cycle 23, and the tap energy of cycle 25 from the COEF read
+data in cycle 24, because the registered copies arrive a cycle later.
+
 =====  =====  ======  =====================================================
 Cycle  Phase  Lanes   Operation
 =====  =====  ======  =====================================================
@@ -271,6 +277,11 @@ On an even ``seq`` lanes 16 to 23 at cycle 25 take the FFE taps, two to a
 lane. On an odd one they take DFE taps 0 to 15, and lanes 16 to 19 at cycle
 27 take taps 16 to 23. The lane cycles at 27 lie in the FFE filter cycle of the
 slot issued 4 cycles earlier, which uses lanes 0 to 15 only.
+
+Each update is applied in three stages after its products: the step shift,
+the difference and the saturation. The new DFE coefficients are loaded at
+the end of cycle 28 and the new FFE coefficients at the end of cycle 29, in
+time for the operand selection of the filter products.
 
 Timing
 ~~~~~~

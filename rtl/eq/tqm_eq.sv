@@ -35,6 +35,8 @@ module tqm_eq
   // Slot fields seen at each stage
   localparam int unsigned DescRd = desc_at(TEqRd + 1);
   localparam int unsigned DescUpd = desc_at(TStepDfe);
+  localparam int unsigned DescEnergyLo = desc_at(TEnergyLo - 1);
+  localparam int unsigned DescEnergyHi = desc_at(TEnergyHi - 1);
   localparam int unsigned DescEnergy = desc_at(TCarry0 + 2 * SlotCycles);
   localparam int unsigned DescStore = desc_at(TCarry0 + 5 * SlotCycles);
   localparam int unsigned DescWr = desc_at(TEqWr - 1);
@@ -82,8 +84,13 @@ module tqm_eq
   // ---------------------------------------------------------------------------
   // Context read
   // ---------------------------------------------------------------------------
+  // The DFE error of the lanes is taken from the read data, so its registered
+  // copy has no reader and is left to synthesis to remove.
+  /* verilator lint_off UNUSEDSIGNAL */
   eq_ctx_t   ctx_rd;
+  /* verilator lint_on UNUSEDSIGNAL */
   coef_row_t coef_rd;
+  coef_row_t coef_in;
   coef_row_t coef_reset;
   logic      freeze_q;
 
@@ -103,10 +110,12 @@ module tqm_eq
     if (desc[DescRd].init) ctx_in = '0;
   end
 
+  assign coef_in = desc[DescRd].init ? coef_reset : coef_row_t'(seg_coef.rd_data);
+
   always_ff @(posedge clk) begin
     if (live[TEqRd+1]) ctx_rd <= ctx_in;
     if (live[TCoefRd+1]) begin
-      coef_rd  <= desc[DescRd].init ? coef_reset : coef_row_t'(seg_coef.rd_data);
+      coef_rd  <= coef_in;
       freeze_q <= gate.gate.freeze;
     end
   end
@@ -220,23 +229,28 @@ module tqm_eq
   // ---------------------------------------------------------------------------
   // Lanes
   // ---------------------------------------------------------------------------
+  // Operands are merged and registered in the cycle before each lane cycle.
+  // The DFE update and the low energy group take the read data as it
+  // arrives, since the registered copies are a cycle too late for them.
   lane_res_t [    EqLanes-1:0] lane_res;
   lane_res_t [EnergyLanes-1:0] energy_squares;
 
   tqm_eq_lanes u_lanes (
       .clk            (clk),
-      .upd_dfe_valid  (live[TUpdDfe]),
-      .upd_ffe_valid  (live[TUpdFfe]),
-      .energy_lo_valid(live[TEnergyLo]),
-      .energy_hi_valid(live[TEnergyHi]),
-      .flt_dfe_valid  (live[TFltDfe]),
-      .flt_ffe_valid  (live[TFltFfe]),
-      .err_dfe        (ctx_rd.err_dfe),
-      .dline_old      (ctx_rd.dline),
+      .upd_dfe_valid  (live[TUpdDfe-1]),
+      .upd_ffe_valid  (live[TUpdFfe-1]),
+      .energy_lo_valid(live[TEnergyLo-1]),
+      .energy_hi_valid(live[TEnergyHi-1]),
+      .flt_dfe_valid  (live[TFltDfe-1]),
+      .flt_ffe_valid  (live[TFltFfe-1]),
+      .err_dfe        (ctx_in.err_dfe),
+      .dline_old      (ctx_in.dline),
       .err_ffe        (ctx_rd.err_ffe),
       .xline_old      (ctx_rd.xline),
-      .energy_odd     (desc[DescUpd].seq_odd),
-      .coef_old       (coef_rd),
+      .energy_lo_odd  (desc[DescEnergyLo].seq_odd),
+      .energy_hi_odd  (desc[DescEnergyHi].seq_odd),
+      .energy_lo_coef (coef_in),
+      .energy_hi_coef (coef_rd.dfe[DfeTaps-1:2*EnergyLanes]),
       .coef_new       (coef_new),
       .dline_new      (carry[0].ctx.dline),
       .xline_new      (xline_new),
@@ -255,7 +269,10 @@ module tqm_eq
       .clk           (clk),
       .step_dfe_valid(live[TStepDfe]),
       .step_ffe_valid(live[TStepFfe]),
-      .coef_valid    (live[TCoefNew]),
+      .diff_dfe_valid(live[TDiffDfe]),
+      .diff_ffe_valid(live[TDiffFfe]),
+      .coef_dfe_valid(live[TCoefDfe]),
+      .coef_ffe_valid(live[TCoefFfe]),
       .grad          (lane_res),
       .apply_dfe     (apply_dfe),
       .apply_ffe     (apply_ffe),

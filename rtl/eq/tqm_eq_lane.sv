@@ -26,10 +26,25 @@ module tqm_eq_lane
   } csa_t;
 
   // ---------------------------------------------------------------------------
+  // Operand stage
+  // ---------------------------------------------------------------------------
+  cplx_t a_q;
+  cplx_t b_q;
+  logic  conj_q;
+  logic  square_q;
+
+  always_ff @(posedge clk) begin
+    a_q      <= a;
+    b_q      <= b;
+    conj_q   <= conj;
+    square_q <= square;
+  end
+
+  // ---------------------------------------------------------------------------
   // Multiply stage, subtracted products complemented
   // ---------------------------------------------------------------------------
-  // The mode arrives late, so the operands are recoded first and the digits
-  // are picked after, to keep the recoder off the mode path.
+  // The mode flops drive every digit select, so the operands are recoded
+  // first and the digits picked after, to keep the recoders off that fan-out.
   digits_t ai_digits;
   digits_t aq_digits;
   digits_t bi_digits;
@@ -38,7 +53,7 @@ module tqm_eq_lane
   tqm_booth #(
       .Width(DataW)
   ) u_ai_digits (
-      .value (a.i),
+      .value (a_q.i),
       .negate(1'b0),
       .digits(ai_digits)
   );
@@ -46,7 +61,7 @@ module tqm_eq_lane
   tqm_booth #(
       .Width(DataW)
   ) u_aq_digits (
-      .value (a.q),
+      .value (a_q.q),
       .negate(1'b0),
       .digits(aq_digits)
   );
@@ -54,7 +69,7 @@ module tqm_eq_lane
   tqm_booth #(
       .Width(DataW)
   ) u_bi_digits (
-      .value (b.i),
+      .value (b_q.i),
       .negate(1'b0),
       .digits(bi_digits)
   );
@@ -62,7 +77,7 @@ module tqm_eq_lane
   tqm_booth #(
       .Width(DataW)
   ) u_bq_digits (
-      .value (b.q),
+      .value (b_q.q),
       .negate(1'b0),
       .digits(bq_digits)
   );
@@ -80,19 +95,19 @@ module tqm_eq_lane
   word_t                   m1_invert;
   word_t                   m2_invert;
 
-  assign m2_left   = square ? b.i : a.i;
-  assign m3_left   = square ? b.q : a.q;
-  assign m0_digits = square ? ai_digits : bi_digits;
-  assign m1_digits = square ? aq_digits : bq_digits;
-  assign m2_digits = square ? bi_digits : bq_digits;
-  assign m3_digits = square ? bq_digits : bi_digits;
+  assign m2_left   = square_q ? b_q.i : a_q.i;
+  assign m3_left   = square_q ? b_q.q : a_q.q;
+  assign m0_digits = square_q ? ai_digits : bi_digits;
+  assign m1_digits = square_q ? aq_digits : bq_digits;
+  assign m2_digits = square_q ? bi_digits : bq_digits;
+  assign m3_digits = square_q ? bq_digits : bi_digits;
 
   tqm_mul_cs #(
       .XW    (DataW),
       .Digits(Digits),
       .Width (LaneW)
   ) u_m0 (
-      .x     (a.i),
+      .x     (a_q.i),
       .digits(m0_digits),
       .sum   (m0.sum),
       .carry (m0.carry)
@@ -103,7 +118,7 @@ module tqm_eq_lane
       .Digits(Digits),
       .Width (LaneW)
   ) u_m1 (
-      .x     (a.q),
+      .x     (a_q.q),
       .digits(m1_digits),
       .sum   (m1.sum),
       .carry (m1.carry)
@@ -131,8 +146,8 @@ module tqm_eq_lane
       .carry (m3.carry)
   );
 
-  assign m1_invert = {LaneW{!(conj | square)}};
-  assign m2_invert = {LaneW{conj}};
+  assign m1_invert = {LaneW{!(conj_q | square_q)}};
+  assign m2_invert = {LaneW{conj_q}};
 
   csa_t m0_q;
   csa_t m1_q;
@@ -146,8 +161,8 @@ module tqm_eq_lane
     m1_q      <= '{sum: m1.sum ^ m1_invert, carry: m1.carry ^ m1_invert};
     m2_q      <= '{sum: m2.sum ^ m2_invert, carry: m2.carry ^ m2_invert};
     m3_q      <= m3;
-    sum_re_q  <= conj | square;
-    diff_im_q <= conj;
+    sum_re_q  <= conj_q | square_q;
+    diff_im_q <= conj_q;
   end
 
   // ---------------------------------------------------------------------------

@@ -8,7 +8,7 @@ module tqm_eq_lanes
 (
     input logic clk,
 
-    // slots present at each lane cycle
+    // slots present a cycle ahead of each lane cycle
     input logic upd_dfe_valid,
     input logic upd_ffe_valid,
     input logic energy_lo_valid,
@@ -22,9 +22,11 @@ module tqm_eq_lanes
     input cplx_t               err_ffe,
     input cplx_t [FfeTaps-1:0] xline_old,
 
-    // tap energy operands
-    input logic      energy_odd,
-    input coef_row_t coef_old,
+    // tap energy operands, read row of each group
+    input logic                                  energy_lo_odd,
+    input logic                                  energy_hi_odd,
+    input coef_row_t                             energy_lo_coef,
+    input coef_t     [DfeTaps-2*EnergyLanes-1:0] energy_hi_coef,
 
     // filter operands
     input coef_row_t               coef_new,
@@ -62,23 +64,23 @@ module tqm_eq_lanes
     end else begin : g_energy
       localparam int unsigned Pair = 2 * (lane - EnergyBase);
 
-      assign energy_lo_a = energy_odd ? filt_coef(
-          coef_old.dfe[Pair]
+      assign energy_lo_a = energy_lo_odd ? filt_coef(
+          energy_lo_coef.dfe[Pair]
       ) : filt_coef(
-          coef_old.ffe[Pair]
+          energy_lo_coef.ffe[Pair]
       );
-      assign energy_lo_b = energy_odd ? filt_coef(
-          coef_old.dfe[Pair+1]
+      assign energy_lo_b = energy_lo_odd ? filt_coef(
+          energy_lo_coef.dfe[Pair+1]
       ) : filt_coef(
-          coef_old.ffe[Pair+1]
+          energy_lo_coef.ffe[Pair+1]
       );
 
       if (lane < EnergyBase + HiLanes) begin : g_hi
         assign claims[lane] = {
-          1'b0, flt_dfe_valid, energy_hi_valid & energy_odd, energy_lo_valid, 1'b0, upd_dfe_valid
+          1'b0, flt_dfe_valid, energy_hi_valid & energy_hi_odd, energy_lo_valid, 1'b0, upd_dfe_valid
         };
-        assign energy_hi_a = filt_coef(coef_old.dfe[Pair+2*EnergyLanes]);
-        assign energy_hi_b = filt_coef(coef_old.dfe[Pair+2*EnergyLanes+1]);
+        assign energy_hi_a = filt_coef(energy_hi_coef[Pair]);
+        assign energy_hi_b = filt_coef(energy_hi_coef[Pair+1]);
       end else begin : g_lo
         assign claims[lane] = {1'b0, flt_dfe_valid, 1'b0, energy_lo_valid, 1'b0, upd_dfe_valid};
         assign energy_hi_a  = '0;
@@ -86,8 +88,9 @@ module tqm_eq_lanes
       end
     end
 
-    // Operand select. The claims are resolved to one hot first and the
-    // operands merged by gates, to keep a mux chain off the multiplier path.
+    // Operand merge. The claims are resolved to one hot and the operands
+    // merged by gates into the operand flops of the lane, so the slot valid
+    // fan-out ends a cycle ahead of the multipliers.
     logic  [NumOps-1:0] pick;
     cplx_t              ops_a[NumOps];
     cplx_t              ops_b[NumOps];

@@ -40,7 +40,10 @@ package tqm_eq_pkg;
   localparam int unsigned TEnergyHi = TUpdFfe + 2;  // 27, energy group 1
   localparam int unsigned TStepDfe = TUpdDfe + 2;  // 26
   localparam int unsigned TStepFfe = TUpdFfe + 2;  // 27
-  localparam int unsigned TCoefNew = TStepFfe + 1;  // 28
+  localparam int unsigned TDiffDfe = TStepDfe + 1;  // 27
+  localparam int unsigned TDiffFfe = TStepFfe + 1;  // 28
+  localparam int unsigned TCoefDfe = TDiffDfe + 1;  // 28
+  localparam int unsigned TCoefFfe = TDiffFfe + 1;  // 29
   localparam int unsigned TFltDfe = TAgcOut + 1;  // 30
   localparam int unsigned TFltFfe = TAgcOut + 2;  // 31
   localparam int unsigned TTreeDfe = TFltDfe + 2;  // 32

@@ -10,7 +10,10 @@ module tqm_eq_update
 
     input logic step_dfe_valid,
     input logic step_ffe_valid,
-    input logic coef_valid,
+    input logic diff_dfe_valid,
+    input logic diff_ffe_valid,
+    input logic coef_dfe_valid,
+    input logic coef_ffe_valid,
 
     input lane_res_t [EqLanes-1:0] grad,
     input logic                    apply_dfe,
@@ -33,11 +36,6 @@ module tqm_eq_update
     step_w_t i;
   } step_t;
 
-  typedef struct packed {
-    logic  sat;
-    coef_t coef;
-  } next_t;
-
   // Step h = asr(g, s - 1), or 2g for s = 0, clamped to StepW bits. The clamp
   // changes no result, because any clamped step saturates the coefficient.
   function automatic step_w_t half_step(input lane_w_t grad_part, input logic [4:0] shift);
@@ -53,86 +51,110 @@ module tqm_eq_update
 
   typedef logic signed [TwiceW-1:0] twice_t;
 
-  // c - rnd(g, s) = asr(2c - h, 1), then saturated to the coefficient width
+  // c - rnd(g, s) = asr(2c - h, 1), later saturated to the coefficient width
+  function automatic step_w_t apply_step(input logic signed [CoefW-1:0] coef, input step_w_t step);
+    twice_t twice;
+    twice = (TwiceW'(coef) <<< 1) - TwiceW'(step);
+    return StepW'(twice >>> 1);
+  endfunction
+
   typedef struct packed {
     logic                    sat;
     logic signed [CoefW-1:0] value;
-  } stepped_t;
+  } clamped_t;
 
-  function automatic stepped_t apply_step(input logic signed [CoefW-1:0] coef, input step_w_t step);
-    twice_t                      twice;
-    logic signed [    StepW-1:0] next;
-    logic        [StepW-CoefW:0] top;
-    twice = (TwiceW'(coef) <<< 1) - TwiceW'(step);
-    next  = StepW'(twice >>> 1);
-    top   = next[StepW-1:CoefW-1];
-
-    // Out of range when the bits above the coefficient differ from its sign
+  // Out of range when the bits above the coefficient differ from its sign
+  function automatic clamped_t clamp(input step_w_t next);
+    logic [StepW-CoefW:0] top;
+    top = next[StepW-1:CoefW-1];
     if (top != '0 && top != '1) return '{sat: 1'b1, value: next[StepW-1] ? CoefMin : CoefMax};
     return '{sat: 1'b0, value: CoefW'(next)};
-  endfunction
-
-  function automatic next_t next_coef(input coef_t coef, input step_t step, input logic apply);
-    stepped_t next_i;
-    stepped_t next_q;
-    next_t    result;
-    next_i        = apply_step(coef.i, step.i);
-    next_q        = apply_step(coef.q, step.q);
-    result.coef.i = apply ? next_i.value : coef.i;
-    result.coef.q = apply ? next_q.value : coef.q;
-    result.sat    = apply & (next_i.sat | next_q.sat);
-    return result;
   endfunction
 
   // ---------------------------------------------------------------------------
   // Step shift
   // ---------------------------------------------------------------------------
+  // A step is cleared where no update applies, which leaves the coefficient
+  // as read and never saturates it.
   step_t [DfeTaps-1:0] step_dfe_q;
   step_t [FfeTaps-1:0] step_ffe_q;
-  logic                apply_dfe_q;
-  logic                apply_ffe_q;
 
   always_ff @(posedge clk) begin
     if (step_dfe_valid) begin
       for (int tap = 0; tap < DfeTaps; tap++) begin
-        step_dfe_q[tap].i <= half_step(grad[tap].i, shift_dfe);
-        step_dfe_q[tap].q <= half_step(grad[tap].q, shift_dfe);
+        step_dfe_q[tap].i <= apply_dfe ? half_step(grad[tap].i, shift_dfe) : '0;
+        step_dfe_q[tap].q <= apply_dfe ? half_step(grad[tap].q, shift_dfe) : '0;
       end
-      apply_dfe_q <= apply_dfe;
     end
     if (step_ffe_valid) begin
       for (int tap = 0; tap < FfeTaps; tap++) begin
-        step_ffe_q[tap].i <= half_step(grad[tap].i, shift_ffe);
-        step_ffe_q[tap].q <= half_step(grad[tap].q, shift_ffe);
+        step_ffe_q[tap].i <= apply_ffe ? half_step(grad[tap].i, shift_ffe) : '0;
+        step_ffe_q[tap].q <= apply_ffe ? half_step(grad[tap].q, shift_ffe) : '0;
       end
-      apply_ffe_q <= apply_ffe;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Difference stage
+  // ---------------------------------------------------------------------------
+  step_t [DfeTaps-1:0] diff_dfe_q;
+  step_t [FfeTaps-1:0] diff_ffe_q;
+
+  always_ff @(posedge clk) begin
+    if (diff_dfe_valid) begin
+      for (int tap = 0; tap < DfeTaps; tap++) begin
+        diff_dfe_q[tap].i <= apply_step(coef_old.dfe[tap].i, step_dfe_q[tap].i);
+        diff_dfe_q[tap].q <= apply_step(coef_old.dfe[tap].q, step_dfe_q[tap].q);
+      end
+    end
+    if (diff_ffe_valid) begin
+      for (int tap = 0; tap < FfeTaps; tap++) begin
+        diff_ffe_q[tap].i <= apply_step(coef_old.ffe[tap].i, step_ffe_q[tap].i);
+        diff_ffe_q[tap].q <= apply_step(coef_old.ffe[tap].q, step_ffe_q[tap].q);
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // New coefficients
   // ---------------------------------------------------------------------------
-  next_t [DfeTaps-1:0] next_dfe;
-  next_t [FfeTaps-1:0] next_ffe;
-  logic  [DfeTaps-1:0] sat_dfe;
-  logic  [FfeTaps-1:0] sat_ffe;
+  clamped_t [DfeTaps-1:0][1:0] clamped_dfe;
+  clamped_t [FfeTaps-1:0][1:0] clamped_ffe;
+  logic                        sat_dfe;
+  logic                        sat_ffe;
+  logic                        sat_dfe_q;
 
   always_comb begin
+    sat_dfe = 1'b0;
     for (int tap = 0; tap < DfeTaps; tap++) begin
-      next_dfe[tap] = next_coef(coef_old.dfe[tap], step_dfe_q[tap], apply_dfe_q);
-      sat_dfe[tap]  = next_dfe[tap].sat;
+      clamped_dfe[tap][0] = clamp(diff_dfe_q[tap].i);
+      clamped_dfe[tap][1] = clamp(diff_dfe_q[tap].q);
+      sat_dfe = sat_dfe | clamped_dfe[tap][0].sat | clamped_dfe[tap][1].sat;
     end
+    sat_ffe = 1'b0;
     for (int tap = 0; tap < FfeTaps; tap++) begin
-      next_ffe[tap] = next_coef(coef_old.ffe[tap], step_ffe_q[tap], apply_ffe_q);
-      sat_ffe[tap]  = next_ffe[tap].sat;
+      clamped_ffe[tap][0] = clamp(diff_ffe_q[tap].i);
+      clamped_ffe[tap][1] = clamp(diff_ffe_q[tap].q);
+      sat_ffe = sat_ffe | clamped_ffe[tap][0].sat | clamped_ffe[tap][1].sat;
     end
   end
 
+  // The DFE row is ready a cycle ahead of the FFE row, in time for the DFE
+  // filter operands.
   always_ff @(posedge clk) begin
-    if (coef_valid) begin
-      for (int tap = 0; tap < DfeTaps; tap++) coef_new.dfe[tap] <= next_dfe[tap].coef;
-      for (int tap = 0; tap < FfeTaps; tap++) coef_new.ffe[tap] <= next_ffe[tap].coef;
-      coef_sat <= |sat_dfe | |sat_ffe;
+    if (coef_dfe_valid) begin
+      for (int tap = 0; tap < DfeTaps; tap++) begin
+        coef_new.dfe[tap].i <= clamped_dfe[tap][0].value;
+        coef_new.dfe[tap].q <= clamped_dfe[tap][1].value;
+      end
+      sat_dfe_q <= sat_dfe;
+    end
+    if (coef_ffe_valid) begin
+      for (int tap = 0; tap < FfeTaps; tap++) begin
+        coef_new.ffe[tap].i <= clamped_ffe[tap][0].value;
+        coef_new.ffe[tap].q <= clamped_ffe[tap][1].value;
+      end
+      coef_sat <= sat_dfe_q | sat_ffe;
     end
   end
 

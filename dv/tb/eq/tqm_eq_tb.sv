@@ -524,16 +524,17 @@ module tqm_eq_tb;
     $error("%s mismatch, slot issued at %0d, channel %0d", what, t0, ch);
   endtask
 
-  // Expected lane claims, from the issue times alone
+  // Expected lane claims, from the issue times alone. A claim loads the lane
+  // operands, so it comes a cycle ahead of its lane cycle.
   function automatic logic [5:0] exp_claims(longint t, int lane);
     rec_t       r;
     logic [5:0] c = '0;
-    c[0] = slot_at(t, TUpdDfe, r);
-    c[1] = lane < 16 && slot_at(t, TUpdFfe, r);
-    c[2] = lane >= 16 && slot_at(t, TEnergyLo, r);
-    c[3] = lane >= 16 && lane < 20 && slot_at(t, TEnergyHi, r) && r.desc.seq[0];
-    c[4] = slot_at(t, TFltDfe, r);
-    c[5] = lane < 16 && slot_at(t, TFltFfe, r);
+    c[0] = slot_at(t + 1, TUpdDfe, r);
+    c[1] = lane < 16 && slot_at(t + 1, TUpdFfe, r);
+    c[2] = lane >= 16 && slot_at(t + 1, TEnergyLo, r);
+    c[3] = lane >= 16 && lane < 20 && slot_at(t + 1, TEnergyHi, r) && r.desc.seq[0];
+    c[4] = slot_at(t + 1, TFltDfe, r);
+    c[5] = lane < 16 && slot_at(t + 1, TFltFfe, r);
     return c;
   endfunction
 
