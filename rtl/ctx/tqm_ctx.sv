@@ -47,6 +47,7 @@ module tqm_ctx
   slot_t issue_slot;
   rec_t issue;
   rec_t [RecDepth-1:0] hist;
+  logic [Channels-1:0] restart_due;
   logic [Channels-1:0] restart_run;
   logic [Channels-1:0] sample_ok;
   logic [Channels-1:0] init_next;
@@ -73,6 +74,7 @@ module tqm_ctx
       .init_next   (init_next),
       .issue_valid (issue_valid),
       .issue_slot  (issue_slot),
+      .restart_due (restart_due),
       .restart_run (restart_run)
   );
 
@@ -123,7 +125,7 @@ module tqm_ctx
       .cfg_shadow    (csr.cfg_shadow),
       .cfg           (csr.cfg),
       .init_next     (init_next),
-      .restart_run   (restart_run),
+      .restart_due   (restart_due),
       .sample_ok     (sample_ok),
       .ev_disabled   (csr.ev_disabled),
       .ev_overflow   (csr.ev_overflow),

@@ -22,7 +22,7 @@ module tqm_ctx_in
     input  cfg_t [   NumCh-1:0] cfg_shadow,
     input  cfg_t [   NumCh-1:0] cfg,
     input  logic [Channels-1:0] init_next,
-    input  logic [Channels-1:0] restart_run,
+    input  logic [Channels-1:0] restart_due,
     output logic [Channels-1:0] sample_ok,
     // events
     output logic                ev_disabled,
@@ -63,6 +63,7 @@ module tqm_ctx_in
   logic enabled;
   logic full;
   logic accept;
+  logic take;
   logic [SelW-1:0] in_sel;
   logic [BufPtrW-1:0] in_ptr;
 
@@ -78,8 +79,13 @@ module tqm_ctx_in
   assign enabled = known && enable[s_id];
   assign in_sel = s_id[SelW-1:0];
   assign in_ptr = wr_ptr_q[in_sel];
-  assign full = (balance_q[in_sel] >= BalW'(FullLevel)) && !restart_run[in_sel];
+  assign full = (balance_q[in_sel] >= BalW'(FullLevel)) && !restart_due[in_sel];
   assign accept = beat && enabled && !full;
+
+  // The counters have a reset of their own, so they count the beat ahead of
+  // the reset gate of the ready output, which keeps the reset input off the
+  // balance adders.
+  assign take = s_valid && s_ready_q && enabled && !full;
 
   logic ev_disabled_q;
   logic ev_overflow_q;
@@ -202,12 +208,12 @@ module tqm_ctx_in
       for (int c = 0; c < Channels; c++) begin
         logic added;
         logic used;
-        added = accept && in_sel == SelW'(c);
+        added = take && in_sel == SelW'(c);
         used  = need_hit && need_ch == ChW'(c);
 
         if (added) wr_ptr_q[c] <= wr_ptr_q[c] + 1'b1;
 
-        if (restart_run[c]) begin
+        if (restart_due[c]) begin
           balance_q[c] <= $signed(BalW'(added));
           base_q[c] <= wr_ptr_q[c];
           need_q[c] <= restart_need(cfg_shadow[c].tim_step[TimNcoW-1:23]);

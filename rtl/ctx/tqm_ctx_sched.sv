@@ -23,6 +23,7 @@ module tqm_ctx_sched
     output logic  [Channels-1:0] init_next,
     output logic                 issue_valid,
     output slot_t                issue_slot,
+    output logic  [Channels-1:0] restart_due,
     output logic  [Channels-1:0] restart_run
 );
 
@@ -38,6 +39,7 @@ module tqm_ctx_sched
   logic [ChW-1:0] last_q;
   logic pick_valid_q;
   logic [ChW-1:0] pick_ch_q;
+  logic issue_ready;
 
   logic [Channels-1:0] ready;
   logic pick_found;
@@ -103,8 +105,9 @@ module tqm_ctx_sched
   // ---------------------------------------------------------------------------
   // Issue and descriptor
   // ---------------------------------------------------------------------------
-  assign issue_valid = rst_n && pick_valid_q && (phase_q == '0) && enable[pick_ch_q] &&
+  assign issue_ready = pick_valid_q && (phase_q == '0) && enable[pick_ch_q] &&
                        !pending_q[pick_ch_q] && !restart_req[pick_ch_q];
+  assign issue_valid = rst_n && issue_ready;
 
   always_comb begin
     issue_slot = '0;
@@ -121,9 +124,13 @@ module tqm_ctx_sched
   // ---------------------------------------------------------------------------
   // Restart
   // ---------------------------------------------------------------------------
+  // A restart is due before its reset gate, for the counters of the input
+  // stage, which have their own reset. The reset input then stays off their
+  // adders and the issue fan-out stays off the reset gate.
   always_comb begin
     for (int c = 0; c < Channels; c++) begin
-      restart_run[c] = rst_n & pending_q[c] & ~in_flight_q[c] & ~(issue_valid && pick_ch_q == ChW'(c));
+      restart_due[c] = pending_q[c] & ~in_flight_q[c] & ~(issue_ready && pick_ch_q == ChW'(c));
+      restart_run[c] = rst_n & restart_due[c];
     end
   end
 
