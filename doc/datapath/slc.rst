@@ -192,7 +192,7 @@ Cycle   Step
 44      error, level and soft output
 45      slicer result out, squares of the error
 46      m
-47      S', n', E'
-48      metrics out
+47      n', E'
+48      metrics out, S'
 50      context write
 ======  ================================================================

@@ -276,6 +276,8 @@ module tqm_slc
   pair_t                    err_pow_pair;
   logic  [   SumW-1:0]      err_pow_sum;
   logic  [ErrPowW-1:0]      err_pow_q;
+  logic  [ErrPowW-1:0]      sum_add_q;
+  logic  [   SumW-1:0]      sum_next;
   logic  [   SumW-1:0]      sum_new_q;
   logic  [ CountW-1:0]      count_new_q;
   logic  [ ShortW-1:0]      eshort_new_q;
@@ -352,17 +354,29 @@ module tqm_slc
       err_pow_q <= (|err_pow_sum[SumW-1:ErrPowW]) ? ErrPowMax : err_pow_sum[ErrPowW-1:0];
     end
     if (live_q[TMet-1]) begin
+      sum_add_q <= freeze_q[5] ? '0 : err_pow_q;
       if (freeze_q[5]) begin
-        sum_new_q    <= win_q[2].sum;
         count_new_q  <= win_q[2].count;
         eshort_new_q <= win_q[2].eshort;
       end else begin
-        sum_new_q    <= win_q[2].sum + SumW'(err_pow_q);
         count_new_q  <= win_q[2].count + 1'b1;
         eshort_new_q <= win_q[2].decayed + ShortW'(err_pow_q);
       end
     end
+    if (live_q[TMet]) sum_new_q <= sum_next;
   end
+
+  // The window sum is only written back, so it is added a cycle after the
+  // other fields, from a registered addend that keeps the freeze fan-out off
+  // its carry chain.
+  tqm_add_split #(
+      .Width(SumW)
+  ) u_sum_add (
+      .a       (win_q[2].sum),
+      .b       (SumW'(sum_add_q)),
+      .carry_in(1'b0),
+      .sum     (sum_next)
+  );
 
   // ---------------------------------------------------------------------------
   // Metrics and context write
