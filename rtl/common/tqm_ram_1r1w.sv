@@ -32,12 +32,23 @@ module tqm_ram_1r1w #(
     // -------------------------------------------------------------------------
     // Flop array
     // -------------------------------------------------------------------------
-    logic [Width-1:0] mem  [Depth];
+    logic [Width-1:0] mem       [Depth];
     logic [Width-1:0] rd_q;
+    logic             wr_held_q;
+    logic [AddrW-1:0] wr_addr_q;
+    logic [Width-1:0] wr_data_q;
 
+    // A write is held one cycle before it enters the array, so the cycle that
+    // forms the write data does not also drive it to every row. A read of the
+    // held row takes the held data.
     always_ff @(posedge clk) begin
-      if (wr_en) mem[wr_addr] <= wr_data;
-      if (rd_en) rd_q <= mem[rd_addr];
+      wr_held_q <= wr_en;
+      if (wr_en) begin
+        wr_addr_q <= wr_addr;
+        wr_data_q <= wr_data;
+      end
+      if (wr_held_q) mem[wr_addr_q] <= wr_data_q;
+      if (rd_en) rd_q <= (wr_held_q && wr_addr_q == rd_addr) ? wr_data_q : mem[rd_addr];
     end
 
     assign rd_data = rd_q;

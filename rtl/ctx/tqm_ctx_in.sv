@@ -63,7 +63,7 @@ module tqm_ctx_in
   logic enabled;
   logic full;
   logic accept;
-  logic take;
+  logic [Channels-1:0] arrive;
   logic [SelW-1:0] in_sel;
   logic [BufPtrW-1:0] in_ptr;
 
@@ -82,10 +82,16 @@ module tqm_ctx_in
   assign full = (balance_q[in_sel] >= BalW'(FullLevel)) && !restart_due[in_sel];
   assign accept = beat && enabled && !full;
 
-  // The counters have a reset of their own, so they count the beat ahead of
-  // the reset gate of the ready output, which keeps the reset input off the
-  // balance adders.
-  assign take = s_valid && s_ready_q && enabled && !full;
+  // Each counter takes the beat of its own channel from its own full flag,
+  // so the channel number reaches it through one compare and not the flag
+  // mux. The counters have a reset of their own, so the beat is taken ahead
+  // of the reset gate of the ready output.
+  always_comb begin
+    for (int c = 0; c < Channels; c++) begin
+      arrive[c] = s_valid && s_ready_q && s_id == ChW'(c) && enable[c] &&
+          !(balance_q[c] >= BalW'(FullLevel) && !restart_due[c]);
+    end
+  end
 
   logic ev_disabled_q;
   logic ev_overflow_q;
@@ -208,7 +214,7 @@ module tqm_ctx_in
       for (int c = 0; c < Channels; c++) begin
         logic added;
         logic used;
-        added = take && in_sel == SelW'(c);
+        added = arrive[c];
         used  = need_hit && need_ch == ChW'(c);
 
         if (added) wr_ptr_q[c] <= wr_ptr_q[c] + 1'b1;
