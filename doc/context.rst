@@ -334,6 +334,11 @@ one-read one-write array uses ``fakeregfile_128x64`` for up to 128 rows in
 the same way. Read data appears one cycle after the read address, and a read
 of a row written in the same cycle returns the old contents.
 
+A flop array holds each write in a register for one cycle before the row is
+written, so the write data of a unit does not fan out to every row in the
+cycle that forms it. A read of the held row is served from the register, so
+the held write is never visible at the ports.
+
 The arrays of a 16-channel build map as follows.
 
 =============  =======================  =====================================
