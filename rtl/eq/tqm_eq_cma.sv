@@ -53,6 +53,7 @@ module tqm_eq_cma
   pair_t                    square_i_q;
   pair_t                    square_q_q;
   logic        [PowerW-1:0] power_q;
+  dev_w_t                   offset_q;
   logic signed [ DataW-1:0] dev_q;
   dev_w_t                   dev_full;
   digits_t                  zi_digits;
@@ -121,19 +122,19 @@ module tqm_eq_cma
       .sum     (power_sum)
   );
 
-  // The rounding half is folded into the constant to keep one add
-  assign dev_full = ($signed(
-      {2'b00, power_q}
-  ) - $signed(
-      (DevW)'(cma_r2(qam))
-  ) + DevW'(2 ** (CmaMShift - 1))) >>> CmaMShift;
+  // The rounding half is folded into R2, which is registered beside the
+  // power to keep the constellation decode off the subtract.
+  assign dev_full = ($signed({2'b00, power_q}) - offset_q) >>> CmaMShift;
 
   always_ff @(posedge clk) begin
     if (square_valid) begin
       square_i_q <= square_i;
       square_q_q <= square_q;
     end
-    if (power_valid) power_q <= PowerW'(power_sum);
+    if (power_valid) begin
+      power_q  <= PowerW'(power_sum);
+      offset_q <= $signed((DevW)'(cma_r2(qam))) - DevW'(2 ** (CmaMShift - 1));
+    end
     if (dev_valid) dev_q <= sat_data(dev_full);
   end
 
