@@ -89,7 +89,7 @@ on the same case.
 | SER on AWGN, Fs/Rs 2.86, 16 channels each | agrees with theory | 16-QAM 1.41e-3, 32-QAM 1.34e-3, 64-QAM 1.40e-3, 128-QAM 1.39e-3, 256-QAM 2.26e-3, each inside the 99% band of theory with at most 1 dB of implementation loss | `make test` (`ser16_ci` to `ser256_ci`) |
 | SER on AWGN, Fs/Rs 20 | agrees with theory | not measured on the design (see Known Issues) | `make test-top-long` |
 | Output beats against the bit-exact model | every beat of every channel | every beat of every CI test matches | `make test` |
-| Setup slack at 2083 ps, ASAP7 slow corner | no negative slack | -255.7 ps worst, 410,666 cells | `make synth` |
+| Setup slack at 2083 ps, ASAP7 slow corner | no negative slack | -118.7 ps worst, 12 failing endpoints, 408,902 cells | `make synth` |
 | Issue spacing and context isolation | proved | proved unbounded at 2 and 3 channels | `make formal` |
 | Line and branch coverage of `rtl/` | 90% and every cover point | 99.4% of lines, 95.7% of branches, every cover point hit | `make coverage` |
 | Mutant table, 30 rows | every fault caught, at most two waived | 27 caught, 1 proved equivalent, 2 waived | `make mutants` |
@@ -99,10 +99,10 @@ on the same case.
 
 Each entry gives the issue and its reason. None of them fails CI.
 
-- The clock is missed. `make synth` reports -255.7 ps of worst setup slack at
-  2083 ps after three passes of pipelining in the RTL. The worst paths are the
-  operand selection in front of the equalizer lane multipliers and the carrier
-  loop integrator add, and synthesis moves them by up to 150 ps between runs.
+- The clock is missed. `make synth` reports -118.7 ps of worst setup slack at
+  2083 ps. The 12 failing endpoints are the carrier loop integrator add, the
+  squares of the gain control and the derotator products. No path ending in
+  the equalizer, timing, slicer or context units fails.
 - The MER of the 1 MBd channel of `mer256` misses the 0.5 dB target. The model,
   which matches the design bit for bit, gives 30.50 dB against 31.22 dB of the
   floating-point receiver. The 7 MBd channel gives 31.04 dB against 31.15 dB.
