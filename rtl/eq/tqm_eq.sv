@@ -34,7 +34,6 @@ module tqm_eq
 
   // Slot fields seen at each stage
   localparam int unsigned DescRd = desc_at(TEqRd + 1);
-  localparam int unsigned DescUpd = desc_at(TStepDfe);
   localparam int unsigned DescEnergyLo = desc_at(TEnergyLo - 1);
   localparam int unsigned DescEnergyHi = desc_at(TEnergyHi - 1);
   localparam int unsigned DescEnergy = desc_at(TCarry0 + 2 * SlotCycles);
