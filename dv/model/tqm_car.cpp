@@ -90,9 +90,10 @@ void Carrier::start(const Slot &slot, bool freeze)
     freeze_ = freeze;
     jump_seen_ = ctx_.jump_seen;
     jump_dir_ = ctx_.jump_dir;
+    fd_lock_ = ctx_.fd.locked();
 
     // Sweep step with the detector lock of the channel's previous symbol
-    sweep_off_ = sweep_.update(slot.mode.state, ctx_.fd.locked(), *slot.cfg);
+    sweep_off_ = sweep_.update(slot.mode.state, fd_lock_, *slot.cfg);
 
     // Frequency offload
     const int shift = (int)field(slot.cfg->words[CFG_ADAPT], 28, 24);

@@ -78,7 +78,8 @@ public:
     // Mixer word: the 32-bit coarse frequency rounded to 24 bits, plus the sweep
     int64_t coarse_freq() const { return swrap(rnd(f1_, 8) + sweep_off_, 24); }
     int64_t car_freq() const { return i1_; }
-    bool fd_lock() const { return fd_.lock; }
+    // Detector lock of the channel's previous symbol
+    bool fd_lock() const { return fd_lock_; }
     bool sweep_expired() const { return sweep_.expired(); }
     // Jump report of the channel's previous symbol
     bool phase_jump() const { return jump_seen_; }
@@ -92,6 +93,7 @@ private:
     bool freeze_ = false;
     bool jump_seen_ = false;
     bool jump_dir_ = false;
+    bool fd_lock_ = false;
     uint64_t phi0_ = 0;
     int64_t i1_ = 0;
     int64_t f1_ = 0;
