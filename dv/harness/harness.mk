@@ -44,6 +44,9 @@ TOP_LONG_MEASURE := $(shell awk '!/^\#/ && $$2 == "long" && / --measure/ { print
 # down by far more than its thread count when the host is oversubscribed.
 $(TOP_SIM_DIR)/%/sim: $(TOP_FILELISTS)/%.f $(TOP_SOURCES) $(TOP_HEADERS) $(wildcard rtl/*/*.sv rtl/*/*/*.sv)
 	@mkdir -p $(TOP_SIM_DIR)/$*
+	@# The generated makefile does not follow the harness and model headers, so
+	@# their objects are removed whenever a source or header has changed.
+	@rm -f $(TOP_SIM_DIR)/$*/obj/tqm_*.o
 	verilator $(VL_TOP_FLAGS) $(if $(filter-out 1,$(TOP_THREADS)),--threads $(TOP_THREADS)) \
 	  -f $< -f $(TOP_MACROS) -Mdir $(TOP_SIM_DIR)/$*/obj -o ../sim \
 	  $(abspath $(TOP_SOURCES)) > $(TOP_SIM_DIR)/$*/build.log 2>&1 \
