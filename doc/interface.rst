@@ -200,11 +200,11 @@ Offset  Name          Fields                                       Reset
 0x00    MODE          2:0 QAM, 5:4 MF_BANK, 11:8 MAIN_TAP          0x00000404
 0x04    TIM_STEP      31:0 Fs/(2 Rs), unsigned, 2^24 per sample    0x02000000
 0x08    RATE_RATIO    15:0 Rs/Fs, unsigned, 2^16 = 1               0x00004000
-0x0C    TIM_GAIN      4:0 KP_SHIFT, 12:8 KI_SHIFT,                 0x11091008
+0x0C    TIM_GAIN      4:0 KP_SHIFT, 12:8 KI_SHIFT,                 0x120A1008
                       20:16 KP_LOCK_SHIFT, 28:24 KI_LOCK_SHIFT
 0x10    CAR_GAIN      7:0 KP_MANT, 12:8 KP_SHIFT, 23:16 KI_MANT,   0x0BE00CA5
                       28:24 KI_SHIFT
-0x14    ADAPT         4:0 MU_CMA_SHIFT, 9:5 MU_FFE_SHIFT,          0x1F0919D0
+0x14    ADAPT         4:0 MU_CMA_SHIFT, 9:5 MU_FFE_SHIFT,          0x1F0A19D0
                       14:10 MU_DFE_SHIFT, 19:16 AGC_SHIFT,
                       28:24 OFFLOAD_SHIFT
 0x18    LOCK_MER      15:0 LOCK_MER, 31:16 SAVE_MER (Q8.8 dB)      0x1D001B00

@@ -510,9 +510,9 @@ MAIN_TAP         12
 TIM_STEP         round(Fs / (2 Rs) 2^24)
 RATE_RATIO       round(Rs / Fs 2^16)
 TIM_GAIN         kp = round(log2(Es Kf / s)) + 3, ki = kp + 8,
-                 kp_lock = kp + 3, ki_lock = kp_lock + 12
-CAR_GAIN         preset for w_n T = 0.01
-ADAPT            equalizer step presets, AGC_SHIFT 9 up to 4 MBd and 10 above,
+                 kp_lock = kp + 2, ki_lock = kp_lock + 8
+CAR_GAIN         preset for w_n T = 0.015
+ADAPT            equalizer step presets, AGC_SHIFT 10,
                  OFFLOAD_SHIFT 10
 LOCK_MER         default lock and save MER
 LOCK_ERR         default acquisition and loss levels

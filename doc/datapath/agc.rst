@@ -151,11 +151,13 @@ recommended ``agc_shift`` and the expected behaviour for 256-QAM.
 Shift       Symbol rate  Settling from -10 dB    Residual gain error with 6% hum
 ==========  ===========  ======================  ==================================
 8           any          about 550 symbols       -34 dB of the signal
-9           1 to 4 MBd   about 1,100 symbols     -36 dB at 1 MBd
-10          4 to 7 MBd   about 2,200 symbols     -40 dB at 7 MBd
+9           any          about 1,100 symbols     -36 dB at 1 MBd
+10          1 to 7 MBd   about 2,200 symbols     -40 dB at 7 MBd
 ==========  ===========  ======================  ==================================
 
-The reset value of ``agc_shift`` is 9.
+At 1 MBd and 31.4 dB Es/N0, shift 9 left the MER of 256-QAM about 0.5 dB
+below that of shift 10, while shift 10 kept the MER cost of 6% hum within
+0.3 dB. The reset value of ``agc_shift`` is 10.
 
 Interfaces
 ~~~~~~~~~~

@@ -120,7 +120,7 @@ Both are forced low on an init or restore slot. The mode code 3 behaves as
 EQ_HOLD. The FFE step shift s is ``cfg.adapt.mu_ffe_shift`` of slot n when
 ``upd_mode`` is EQ_LMS and ``cfg.adapt.mu_cma_shift`` when it is EQ_CMA. The
 DFE step shift s_d is ``cfg.adapt.mu_dfe_shift``. When ``upd_fine`` is set,
-2 is added to s and s_d, and the sums are limited at 31.
+1 is added to s and s_d, and the sums are limited at 31.
 
 For every FFE tap i from 0 to 15, with x(i) = xline(i) and e = err_ffe:
 

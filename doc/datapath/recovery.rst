@@ -491,16 +491,18 @@ reduced loop holds the phase and that CMA has opened the eye far enough for
 decision-directed LMS, which at 256-QAM otherwise settles near 22 dB and
 never reaches the lock MER. A short error below its level cannot serve
 instead, because its 32-symbol average follows the jitter of the reduced
-loop. From t = 2048 on, ACQUIRE runs CMA at a quarter of the preset step,
-which lifts the CMA output at 256-QAM just above the hand-over level of
+loop. From t = 2048 on, ACQUIRE runs CMA at half of the preset step,
+which lifts the CMA output at 256-QAM above the hand-over level of
 24 dB. With the smaller step from t = 4096, 4 of the 16 channels of the
 256-QAM CI case did not lock within its 8,000 symbols, against 2 with the
 step change at t = 2048.
 
 TRACK runs LMS from its first symbol, and the DFE joins at t = 2000
 (``dfe_on`` = (t >= 2000)). At t = 3000 the FFE and DFE step shifts grow
-by 2, a quarter of the preset step, and they keep that value in LOCKED and
-WARM. The sequencer signals the smaller step with the ``fine`` bit of the
+by 1, half of the preset step, and they keep that value in LOCKED and
+WARM. With an increase of 2, a quarter of the step, the MER of 256-QAM at
+7 MBd and 31.4 dB Es/N0 was about 0.3 dB lower over symbols 5,000 to 10,000
+of a channel that locked near symbol 3,000. The sequencer signals the smaller step with the ``fine`` bit of the
 mode, which covers the CMA step of ACQUIRE as well. The equalizer applies
 the ``fine`` bit of the symbol whose error it applies, in the same way as
 the update mode. A lock window may include symbols of ACQUIRE, because the
@@ -557,7 +559,7 @@ decision-directed loop can settle at a false point at 256-QAM. For the
 symbols with t < 512 WARM therefore holds the restored coefficients
 (EQ_HOLD with the DFE on) and runs the carrier in CAR_FD without the
 frequency aid, which applies in ACQUIRE only. From t = 512 it runs LMS with
-the DFE at a quarter of the preset step and the decision-directed loop.
+the DFE at half of the preset step and the decision-directed loop.
 WARM leads to LOCKED when ``mer_new`` is set, ``mer_db`` >= ``lock_mer``,
 t >= 1536 and the band-edge check passes, so the closing window lies wholly
 after the hand-over to LMS. It leads to COLD when a window ends below the

@@ -116,7 +116,7 @@ The unit writes for the next symbol of the channel:
   errors back at 256-QAM
 * ``fine`` = 1 in ACQUIRE once the new ``timer`` is at least 2048, in
   TRACK once it is at least 3000, and in LOCKED and WARM. The equalizer
-  then adds 2 to every step shift (CMA, FFE and DFE), a quarter of the
+  then adds 1 to every step shift (CMA, FFE and DFE), half of the
   preset step.
 * in WARM, ``eq_mode`` = EQ_HOLD and ``car_mode`` = CAR_FD while the new
   ``timer`` is below 512, and EQ_LMS and CAR_DD from then on

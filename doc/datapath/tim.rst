@@ -187,14 +187,16 @@ Software sets a wide loop for acquisition and a narrow one for tracking:
 
 * kp = round(log2(Es Kf / s)) + 3
 * ki = kp + 8
-* kp_lock = kp + 1
+* kp_lock = kp + 2
 * ki_lock = kp_lock + 8
 
 The acquisition loop has Kp near 2^-8 and a damping factor near 0.5, so it
 absorbs a symbol-rate offset of 400 ppm within a few thousand symbols. The
-tracking loop has half of both gains. A narrower tracking loop (kp + 3 and
-kp + 15) lost lock at 256-QAM within 1,000 symbols of the lock in 3 of the
-16 channels of the CI case, because the MER fell from 28.6 to below 26 dB.
+tracking loop has a quarter of both gains. With half of both gains
+(kp + 1 and kp + 9) the MER of 256-QAM at 7 MBd and 31.4 dB Es/N0 was
+about 0.2 dB lower. A narrower tracking loop (kp + 3 and kp + 15) lost lock
+at 256-QAM within 1,000 symbols of the lock in 3 of the 16 channels of the
+CI case, because the MER fell from 28.6 to below 26 dB.
 The integrator carries over when the channel enters or leaves LOCKED, so
 the change of gains causes no step.
 
@@ -211,7 +213,7 @@ QAM code   Bank 0  Bank 1  Bank 2  Bank 3
 4 (256)    8, 16   8, 16   8, 16   9, 17
 =========  ======  ======  ======  ======
 
-The reset value of TIM_GAIN (kp 8, ki 16, kp_lock 9, ki_lock 17) is the
+The reset value of TIM_GAIN (kp 8, ki 16, kp_lock 10, ki_lock 18) is the
 preset of the reset mode, 256-QAM on bank 0 at s = 2.
 
 Interfaces

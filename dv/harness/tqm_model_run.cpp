@@ -28,6 +28,8 @@ struct Options {
     std::vector<int> channels;      // empty for all
     int tim_kp_add = 0;             // added to the TIM_GAIN kp preset
     int tim_ki_gap = -1;            // ki = kp + gap, -1 for the preset
+    int tim_lock_kp_add = -1;       // kp_lock = kp + add, -1 for the preset
+    int tim_lock_ki_gap = -1;       // ki_lock = kp_lock + gap, -1 for the preset
     int mu_add = 0;                 // added to MU_FFE_SHIFT and MU_DFE_SHIFT
     int car_preset = 1;             // w_n T = 0.01, 0.015, 0.03 or 0.15
     int offload_shift = -1;
@@ -36,7 +38,7 @@ struct Options {
 };
 
 // Tracking preset of the timing loop from the acquisition kp
-constexpr int kTimLockKpAdd = 1;
+constexpr int kTimLockKpAdd = 2;
 constexpr int kTimLockKiGap = 8;
 
 // Carrier loop presets of four natural frequencies per constellation
@@ -59,16 +61,18 @@ static Options parse(int argc, char **argv)
         if (k + 1 >= argc)
             throw std::runtime_error("missing value for " + arg);
         const std::string value = argv[++k];
-        if (arg == "--settle")             options.settle = std::stol(value);
-        else if (arg == "--samples")       options.samples = std::stol(value);
-        else if (arg == "--trace")         options.trace = std::stoi(value);
-        else if (arg == "--channel")       options.channels.push_back(std::stoi(value));
-        else if (arg == "--tim-kp-add")    options.tim_kp_add = std::stoi(value);
-        else if (arg == "--tim-ki-gap")    options.tim_ki_gap = std::stoi(value);
-        else if (arg == "--mu-add")        options.mu_add = std::stoi(value);
-        else if (arg == "--car-preset")    options.car_preset = std::stoi(value);
-        else if (arg == "--offload-shift") options.offload_shift = std::stoi(value);
-        else if (arg == "--sweep")         options.sweep = std::stoi(value) != 0;
+        if (arg == "--settle")                options.settle = std::stol(value);
+        else if (arg == "--samples")          options.samples = std::stol(value);
+        else if (arg == "--trace")            options.trace = std::stoi(value);
+        else if (arg == "--channel")          options.channels.push_back(std::stoi(value));
+        else if (arg == "--tim-kp-add")       options.tim_kp_add = std::stoi(value);
+        else if (arg == "--tim-ki-gap")       options.tim_ki_gap = std::stoi(value);
+        else if (arg == "--tim-lock-kp-add")  options.tim_lock_kp_add = std::stoi(value);
+        else if (arg == "--tim-lock-ki-gap")  options.tim_lock_ki_gap = std::stoi(value);
+        else if (arg == "--mu-add")           options.mu_add = std::stoi(value);
+        else if (arg == "--car-preset")       options.car_preset = std::stoi(value);
+        else if (arg == "--offload-shift")    options.offload_shift = std::stoi(value);
+        else if (arg == "--sweep")            options.sweep = std::stoi(value) != 0;
         else if (arg == "--set") {
             const size_t equals = value.find('=');
             if (equals == std::string::npos)
@@ -82,8 +86,9 @@ static Options parse(int argc, char **argv)
     if (options.stim.empty() || options.car_preset < 0 || options.car_preset > 3)
         throw std::runtime_error(
             "usage: model_run STIM_DIR [--settle N] [--samples N] [--channel C]... [--trace C]\n"
-            "       [--tim-kp-add N] [--tim-ki-gap N] [--mu-add N] [--car-preset 0|1|2|3]\n"
-            "       [--offload-shift N] [--sweep 0|1] [--set WORD=VALUE]...");
+            "       [--tim-kp-add N] [--tim-ki-gap N] [--tim-lock-kp-add N] [--tim-lock-ki-gap N]\n"
+            "       [--mu-add N] [--car-preset 0|1|2|3] [--offload-shift N] [--sweep 0|1]\n"
+            "       [--set WORD=VALUE]...");
     return options;
 }
 
@@ -95,8 +100,8 @@ static void adjust(ChannelConfig &config, const Options &options)
     uint32_t &tim = config.words[CFG_TIM_GAIN];
     const int kp = (int)field(tim, 4, 0) + options.tim_kp_add;
     const int ki = options.tim_ki_gap >= 0 ? kp + options.tim_ki_gap : (int)field(tim, 12, 8) + options.tim_kp_add;
-    const int kp_lock = kp + kTimLockKpAdd;
-    const int ki_lock = kp_lock + kTimLockKiGap;
+    const int kp_lock = kp + (options.tim_lock_kp_add >= 0 ? options.tim_lock_kp_add : kTimLockKpAdd);
+    const int ki_lock = kp_lock + (options.tim_lock_ki_gap >= 0 ? options.tim_lock_ki_gap : kTimLockKiGap);
     tim = (uint32_t)kp | ((uint32_t)ki << 8) | ((uint32_t)kp_lock << 16) | ((uint32_t)ki_lock << 24);
 
     uint32_t &adapt = config.words[CFG_ADAPT];

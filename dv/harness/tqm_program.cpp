@@ -71,6 +71,7 @@ static const uint32_t kLock[5][4] = {
 // The FFE main tap leaves 12 half symbols ahead of it for precursor echoes.
 constexpr uint32_t kMainTap = 12;
 constexpr uint32_t kOffloadShift = 10;
+constexpr uint32_t kAgcShift = 10;
 constexpr uint32_t kTrackTimeout = 32;
 constexpr uint32_t kImpShift = 3;
 constexpr uint32_t kHangover = 48;
@@ -95,7 +96,7 @@ ChannelConfig program_channel(const StimCase &stim, const StimChannel &channel, 
     const double es = constellation(code).es;
     const int kp = (int)std::lround(std::log2(es * kTimKf[bank] / step)) + 3;
     const int ki = kp + 8;
-    const int kp_lock = kp + 1;
+    const int kp_lock = kp + 2;
     const int ki_lock = kp_lock + 8;
     config.words[CFG_TIM_GAIN] = (uint32_t)kp | ((uint32_t)ki << 8) | ((uint32_t)kp_lock << 16) |
                                  ((uint32_t)ki_lock << 24);
@@ -103,10 +104,8 @@ ChannelConfig program_channel(const StimCase &stim, const StimChannel &channel, 
     const uint32_t *car = kCarGain[code];
     config.words[CFG_CAR_GAIN] = car[0] | (car[1] << 8) | (car[2] << 16) | (car[3] << 24);
 
-    // AGC shift 9 up to 4 MBd and 10 above
-    const uint32_t agc_shift = channel.rs_hz <= 4.0e6 ? 9 : 10;
     const uint32_t *mu = kEqShift[code];
-    config.words[CFG_ADAPT] = mu[0] | (mu[1] << 5) | (mu[2] << 10) | (agc_shift << 16) | (kOffloadShift << 24);
+    config.words[CFG_ADAPT] = mu[0] | (mu[1] << 5) | (mu[2] << 10) | (kAgcShift << 16) | (kOffloadShift << 24);
 
     const uint32_t *lock = kLock[code];
     config.words[CFG_LOCK_MER] = lock[0] | (lock[1] << 16);

@@ -28,7 +28,7 @@ enum ConfigWord {
 };
 
 constexpr std::array<uint32_t, CFG_WORDS> kConfigReset = {
-    0x00000404, 0x02000000, 0x00004000, 0x11091008, 0x0BE00CA5, 0x1F0919D0,
+    0x00000404, 0x02000000, 0x00004000, 0x120A1008, 0x0BE00CA5, 0x1F0A19D0,
     0x1D001B00, 0x0AD40DA2, 0x00000020, 0x00000000, 0x00000000, 0x00304003};
 
 inline uint32_t field(uint32_t word, int high, int low)

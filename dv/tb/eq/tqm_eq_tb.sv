@@ -343,12 +343,12 @@ module tqm_eq_tb;
     // Update from the previous symbol
     apply_ffe = !s.init && !s.restore && st.upd_en && (st.upd_mode == 1 || st.upd_mode == 2);
     apply_dfe = !s.init && !s.restore && st.upd_en && st.upd_mode == 2 && st.upd_dfe;
-    // the fine step of the stored symbol adds 2, held at 31
+    // the fine step of the stored symbol adds 1, held at 31
     sh = st.upd_mode == 2 ? int'(s.cfg.adapt.mu_ffe_shift) : int'(s.cfg.adapt.mu_cma_shift);
     shd = int'(s.cfg.adapt.mu_dfe_shift);
     if (st.upd_fine) begin
-      sh  = (sh + 2 > 31) ? 31 : sh + 2;
-      shd = (shd + 2 > 31) ? 31 : shd + 2;
+      sh  = (sh + 1 > 31) ? 31 : sh + 1;
+      shd = (shd + 1 > 31) ? 31 : shd + 1;
     end
     nrow = row;
     if (apply_ffe) begin
