@@ -74,10 +74,10 @@ module tqm_eq
     desc_in.mu_dfe   = slot.slot.cfg.adapt.mu_dfe_shift;
   end
 
-  // The fine step adds 2 to the shift, held at the largest shift
+  // The fine step adds 1 to the shift, held at the largest shift
   function automatic logic [4:0] step_shift(input logic [4:0] shift, input logic fine);
     logic [5:0] sum;
-    sum = {1'b0, shift} + {4'd0, fine, 1'b0};
+    sum = {1'b0, shift} + {5'd0, fine};
     return sum[5] ? 5'd31 : sum[4:0];
   endfunction
 
