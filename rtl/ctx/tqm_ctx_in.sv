@@ -245,7 +245,7 @@ module tqm_ctx_in
       logic [NeedW-1:0] init_need;
       logic [NeedW-1:0] need_eff;
       init_need = restart_need(cfg[c].tim_step[TimNcoW-1:23]);
-      need_eff  = (init_next[c] && init_need > need_q[c]) ? init_need : need_q[c];
+      need_eff = (init_next[c] && init_need > need_q[c]) ? init_need : need_q[c];
       sample_ok[c] = !balance_q[c][BalW-1] && (balance_q[c] >= $signed({2'b00, need_eff}));
     end
   end

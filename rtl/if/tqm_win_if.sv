@@ -12,7 +12,7 @@ interface tqm_win_if;
   // raw samples one cycle later, oldest first
   logic               rsp_valid;
   logic [WinOffW-1:0] rsp_off;
-  smp_t [3:0]         rsp_smp;
+  smp_t [        3:0] rsp_smp;
 
   modport req(output req_valid, output req_off);
   modport buffer(input req_valid, input req_off, output rsp_valid, output rsp_off, output rsp_smp);

@@ -69,7 +69,7 @@ module tqm_tim
         cfg_s1.kp_shift <= slot.slot.cfg.tim_gain.kp_shift;
         cfg_s1.ki_shift <= slot.slot.cfg.tim_gain.ki_shift;
       end
-      init_s1         <= slot.slot.init;
+      init_s1 <= slot.slot.init;
     end
   end
 

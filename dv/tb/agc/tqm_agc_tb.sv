@@ -241,10 +241,8 @@ module tqm_agc_tb;
       dropout[ch]--;
     end
     phase[ch] = phase[ch] + 6.283185307 * offset[ch];
-    r.interp.on.i =
-        clip(amp * $cos(phase[ch]) + noise * uniform(-1.0, 1.0));
-    r.interp.on.q =
-        clip(amp * $sin(phase[ch]) + noise * uniform(-1.0, 1.0));
+    r.interp.on.i = clip(amp * $cos(phase[ch]) + noise * uniform(-1.0, 1.0));
+    r.interp.on.q = clip(amp * $sin(phase[ch]) + noise * uniform(-1.0, 1.0));
     r.interp.mid.i = clip(amp * $cos(phase[ch] - 3.14159265 * offset[ch]));
     r.interp.mid.q = clip(amp * $sin(phase[ch] - 3.14159265 * offset[ch]));
     if ($urandom_range(0, 999) == 0) begin

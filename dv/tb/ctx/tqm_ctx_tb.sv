@@ -413,7 +413,8 @@ module tqm_ctx_tb;
       int unsigned need_eff;
       need_eff = need_of[c];
       if (!ctx_valid[c] || mode.mode[c].state == SUP_COLD) begin
-        if (restart_need(csr.cfg[c].tim_step) > need_eff) need_eff = restart_need(csr.cfg[c].tim_step);
+        if (restart_need(csr.cfg[c].tim_step) > need_eff)
+          need_eff = restart_need(csr.cfg[c].tim_step);
       end
       ready[c] = csr.enable[c] && configured[c] && !in_flight[c] && !pending[c]
           && !csr.restart_req[c] && buffer[c].size() >= need_eff;
