@@ -49,7 +49,7 @@ SDC           := syn/$(TOP).sdc
 SYNTH_DIR     := build/synth
 SYNTH_THREADS ?= 8
 
-.PHONY: ci lint test test-units test-top elab formal synth mutants
+.PHONY: ci lint lint-verible test test-units test-top elab formal synth mutants
 
 # -----------------------------------------------------------------------------
 # CI
@@ -69,7 +69,17 @@ ci:
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
-lint: $(BUILDS:%=lint-%)
+lint: $(BUILDS:%=lint-%) lint-verible
+
+# Every file parses, and every file outside the keep list is in Verible's layout
+SV_FILES     := $(sort $(wildcard rtl/*/*.sv dv/*/*.sv dv/*/*/*.sv))
+VERIBLE_KEEP := $(shell grep -v '^\#' dv/lint/verible_keep.txt)
+
+lint-verible:
+	verible-verilog-syntax $(SV_FILES)
+	@status=0; for file in $(filter-out $(VERIBLE_KEEP),$(SV_FILES)); do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "not in Verible layout: $$file"; status=1; }; \
+	done; exit $$status
 
 lint-%: rtl/%.f
 	verilator --lint-only -Wall dv/lint/waivers.vlt -f $(MACROS_F) -f $< --top-module $(TOP)
