@@ -59,6 +59,20 @@ $(TOP_DIR)/model_run: dv/harness/tqm_model_run.cpp $(TOP_SOURCES) $(TOP_HEADERS)
 	  dv/harness/tqm_program.cpp dv/harness/tqm_measure.cpp dv/harness/tqm_stimulus.cpp \
 	  $(TOP_MODEL_SRC)
 
+# Long recovery cases on the model alone, with the harness's programming of
+# each case (the sweep on for the pull-in cases). Outside CI.
+MODEL_LONG       := mer256 pullin5 pullin18 fm100k_1mbd fm100k_7mbd dropout
+MODEL_LONG_SWEEP := pullin5 pullin18
+
+.PHONY: model-long
+model-long: $(TOP_DIR)/model_run $(MODEL_LONG:%=$(TOP_STIM_DIR)/%/manifest.txt)
+	@for case in $(MODEL_LONG); do \
+	  echo "== $$case"; \
+	  $(TOP_DIR)/model_run $(TOP_STIM_DIR)/$$case --settle 20000 \
+	    $(if $(MODEL_LONG_SWEEP),$$(case " $(MODEL_LONG_SWEEP) " in *" $$case "*) echo --sweep 1;; esac)) \
+	    || exit 1; \
+	done
+
 $(TOP_STIM_DIR)/%/manifest.txt: $(TOP_CASE_DIR)/%.toml dv/stim/tqm_stim.py
 	python3 dv/stim/tqm_stim.py $< --out $(TOP_STIM_DIR)/$*
 
