@@ -26,7 +26,7 @@ module tqm_car
   localparam int unsigned TDelta = THold;
   localparam int unsigned TInteg = THold + 2;
   localparam int unsigned TCoarseUp = THold + 4;
-  localparam int unsigned TPhi = TEqOut - 2;
+  localparam int unsigned TPhi = TEqOut - 3;
   localparam int unsigned TStep = TCarWr - 2;
   localparam int unsigned TFdTerm = TLoad + 1;
   localparam int unsigned TSweepOut = TLoad + LSweep;
@@ -323,6 +323,28 @@ module tqm_car
     end
   end
 
+  // Loop base and coarse frequency sums
+  logic signed [  FreqW-1:0] base_sum;
+  logic signed [CoarseW-1:0] coarse_sum;
+
+  tqm_add_split #(
+      .Width(FreqW)
+  ) u_base_add (
+      .a       (stage_q[SBase].ctx.integ),
+      .b       (base_term),
+      .carry_in(1'b0),
+      .sum     (base_sum)
+  );
+
+  tqm_add_split #(
+      .Width(CoarseW)
+  ) u_coarse_add (
+      .a       (stage_q[SCoarseUp].ctx.coarse),
+      .b       (conv_q),
+      .carry_in(1'b0),
+      .sum     (coarse_sum)
+  );
+
   always_ff @(posedge clk) begin
     if (at_cycle(TMixRound, phase_q)) begin
       mix_round_q <= PhaseAccW'((stage_q[SMixRound].ctx.coarse + MixRound) >>> CoarseFracW);
@@ -375,9 +397,9 @@ module tqm_car
       end
       if (at_cycle(TInteg, phase_q)) stage_q[SInteg].ctx.integ <= integ1_q;
       if (at_cycle(TCoarseUp, phase_q)) begin
-        stage_q[SCoarseUp].ctx.coarse <= stage_q[SCoarseUp].ctx.coarse + conv_q;
+        stage_q[SCoarseUp].ctx.coarse <= coarse_sum;
       end
-      if (at_cycle(TBase, phase_q)) stage_q[SBase].base <= stage_q[SBase].ctx.integ + base_term;
+      if (at_cycle(TBase, phase_q)) stage_q[SBase].base <= base_sum;
       if (at_cycle(TMix, phase_q)) stage_q[SMix].mix <= mix_round_q + stage_q[SMix].sweep_off;
     end
   end
@@ -450,7 +472,15 @@ module tqm_car
   logic signed [    SlopeW-1:0] slope_q;
   logic                         slope_third;
 
-  assign slope_next  = SlopeNextW'(stage_q[SWr].ctx.slope) + SlopeNextW'(slope_step_q);
+  tqm_add_split #(
+      .Width(SlopeNextW)
+  ) u_slope_add (
+      .a       (SlopeNextW'(stage_q[SWr].ctx.slope)),
+      .b       (SlopeNextW'(slope_step_q)),
+      .carry_in(1'b0),
+      .sum     (slope_next)
+  );
+
   assign slope_third = stage_q[SWr].state inside {SUP_LOCKED, SUP_WARM};
 
   always_ff @(posedge clk) begin

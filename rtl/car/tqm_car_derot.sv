@@ -29,7 +29,7 @@ module tqm_car_derot
   localparam logic signed [SumW-1:0] RotRound = SumW'(1 << (TrigShift - 1));
 
   // Error rotation starts TSlc - TEqOut cycles after the derotation. The
-  // table output of the next slot lands after four cycles, so it is copied
+  // table digits of the next slot land after four cycles, so they are copied
   // once on the way.
   localparam int unsigned TrigHold = 2;
 
@@ -53,12 +53,16 @@ module tqm_car_derot
   // ---------------------------------------------------------------------------
   // Table lookup
   // ---------------------------------------------------------------------------
-  logic [PhaseIdxW-1:0] index_q;
-  logic signed [TrigW-1:0] cos_q;
-  logic signed [TrigW-1:0] sin_q;
-  logic signed [TrigW-1:0] err_cos_q;
-  logic signed [TrigW-1:0] err_sin_q;
-  logic [TrigHold-1:0] eq_valid_q;
+  logic        [PhaseIdxW-1:0] index_q;
+  logic signed [    TrigW-1:0] cos_q;
+  logic signed [    TrigW-1:0] sin_q;
+  digits_t                     cos_digits;
+  digits_t                     sin_digits;
+  digits_t                     cos_digits_q;
+  digits_t                     sin_digits_q;
+  digits_t                     err_cos_digits_q;
+  digits_t                     err_sin_digits_q;
+  logic        [ TrigHold-1:0] eq_valid_q;
 
   always_ff @(posedge clk) begin
     if (phi_valid) index_q <= PhaseIdxW'((phi + IdxRound) >> (PhaseAccW - PhaseIdxW));
@@ -76,40 +80,7 @@ module tqm_car_derot
     else eq_valid_q <= {eq_valid_q[TrigHold-2:0], eq_valid};
   end
 
-  always_ff @(posedge clk) begin
-    if (eq_valid_q[TrigHold-1]) begin
-      err_cos_q <= cos_q;
-      err_sin_q <= sin_q;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Derotation, y = sat(rnd(z exp(-j 2 pi phi)) + d)
-  // ---------------------------------------------------------------------------
-  pair_t                    zic_q;
-  pair_t                    zqs_q;
-  pair_t                    zqc_q;
-  pair_t                    zis_q;
-  cplx_t                    dfe1_q;
-  cplx_t                    dfe2_q;
-  logic signed [  SumW-1:0] zsum_i_q;
-  logic signed [  SumW-1:0] zsum_q_q;
-  logic signed [    YW-1:0] ysum_i_q;
-  logic signed [    YW-1:0] ysum_q_q;
-  digits_t                  cos_digits;
-  digits_t                  sin_digits;
-  pair_t                    zic;
-  pair_t                    zqs;
-  pair_t                    zqc;
-  pair_t                    zis;
-  logic        [5*SumW-1:0] zsum_i_terms;
-  logic        [5*SumW-1:0] zsum_q_terms;
-  pair_t                    zsum_i_pair;
-  pair_t                    zsum_q_pair;
-  word_t                    zsum_i;
-  word_t                    zsum_q;
-
-  // Table digits
+  // Table digits, recoded one cycle ahead of the products
   tqm_booth #(
       .Width(TrigW)
   ) u_cos_digits (
@@ -126,6 +97,42 @@ module tqm_car_derot
       .digits(sin_digits)
   );
 
+  always_ff @(posedge clk) begin
+    cos_digits_q <= cos_digits;
+    sin_digits_q <= sin_digits;
+  end
+
+  always_ff @(posedge clk) begin
+    if (eq_valid_q[TrigHold-1]) begin
+      err_cos_digits_q <= cos_digits_q;
+      err_sin_digits_q <= sin_digits_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Derotation, y = sat(rnd(z exp(-j 2 pi phi)) + d)
+  // ---------------------------------------------------------------------------
+  pair_t                    zic_q;
+  pair_t                    zqs_q;
+  pair_t                    zqc_q;
+  pair_t                    zis_q;
+  cplx_t                    dfe1_q;
+  cplx_t                    dfe2_q;
+  logic signed [  SumW-1:0] zsum_i_q;
+  logic signed [  SumW-1:0] zsum_q_q;
+  logic signed [    YW-1:0] ysum_i_q;
+  logic signed [    YW-1:0] ysum_q_q;
+  pair_t                    zic;
+  pair_t                    zqs;
+  pair_t                    zqc;
+  pair_t                    zis;
+  logic        [5*SumW-1:0] zsum_i_terms;
+  logic        [5*SumW-1:0] zsum_q_terms;
+  pair_t                    zsum_i_pair;
+  pair_t                    zsum_q_pair;
+  word_t                    zsum_i;
+  word_t                    zsum_q;
+
   // Products in carry-save form
   tqm_mul_cs #(
       .XW    (DataW),
@@ -133,7 +140,7 @@ module tqm_car_derot
       .Width (SumW)
   ) u_zic (
       .x     (ffe.i),
-      .digits(cos_digits),
+      .digits(cos_digits_q),
       .sum   (zic.sum),
       .carry (zic.carry)
   );
@@ -144,7 +151,7 @@ module tqm_car_derot
       .Width (SumW)
   ) u_zqs (
       .x     (ffe.q),
-      .digits(sin_digits),
+      .digits(sin_digits_q),
       .sum   (zqs.sum),
       .carry (zqs.carry)
   );
@@ -155,7 +162,7 @@ module tqm_car_derot
       .Width (SumW)
   ) u_zqc (
       .x     (ffe.q),
-      .digits(cos_digits),
+      .digits(cos_digits_q),
       .sum   (zqc.sum),
       .carry (zqc.carry)
   );
@@ -166,7 +173,7 @@ module tqm_car_derot
       .Width (SumW)
   ) u_zis (
       .x     (ffe.i),
-      .digits(sin_digits),
+      .digits(sin_digits_q),
       .sum   (zis.sum),
       .carry (zis.carry)
   );
@@ -243,8 +250,6 @@ module tqm_car_derot
   cplx_t                    err1_q;
   cplx_t                    err2_q;
   cplx_t                    err3_q;
-  digits_t                  err_cos_digits;
-  digits_t                  err_sin_digits;
   pair_t                    eic;
   pair_t                    eqs;
   pair_t                    eis;
@@ -256,23 +261,6 @@ module tqm_car_derot
   word_t                    esum_i;
   word_t                    esum_q;
 
-  // Table digits
-  tqm_booth #(
-      .Width(TrigW)
-  ) u_err_cos_digits (
-      .value (err_cos_q),
-      .negate(1'b0),
-      .digits(err_cos_digits)
-  );
-
-  tqm_booth #(
-      .Width(TrigW)
-  ) u_err_sin_digits (
-      .value (err_sin_q),
-      .negate(1'b0),
-      .digits(err_sin_digits)
-  );
-
   // Products in carry-save form
   tqm_mul_cs #(
       .XW    (DataW),
@@ -280,7 +268,7 @@ module tqm_car_derot
       .Width (SumW)
   ) u_eic (
       .x     (err.i),
-      .digits(err_cos_digits),
+      .digits(err_cos_digits_q),
       .sum   (eic.sum),
       .carry (eic.carry)
   );
@@ -291,7 +279,7 @@ module tqm_car_derot
       .Width (SumW)
   ) u_eqs (
       .x     (err.q),
-      .digits(err_sin_digits),
+      .digits(err_sin_digits_q),
       .sum   (eqs.sum),
       .carry (eqs.carry)
   );
@@ -302,7 +290,7 @@ module tqm_car_derot
       .Width (SumW)
   ) u_eis (
       .x     (err.i),
-      .digits(err_sin_digits),
+      .digits(err_sin_digits_q),
       .sum   (eis.sum),
       .carry (eis.carry)
   );
@@ -313,7 +301,7 @@ module tqm_car_derot
       .Width (SumW)
   ) u_eqc (
       .x     (err.q),
-      .digits(err_cos_digits),
+      .digits(err_cos_digits_q),
       .sum   (eqc.sum),
       .carry (eqc.carry)
   );

@@ -157,14 +157,70 @@ module tqm_car_loop
   // ---------------------------------------------------------------------------
   // Integrator and DCO phase
   // ---------------------------------------------------------------------------
-  logic [PhaseAccW-1:0] prop_q;
+  localparam int unsigned HalfW = FreqW / 2;
 
-  // The integrator is read by the DCO and by the context write, so it moves
-  // once per slot.
+  typedef struct packed {
+    logic [PhaseAccW-1:0] sum;
+    logic [PhaseAccW-1:0] carry;
+  } phase_pair_t;
+
+  logic                        step_q;
+  logic signed [    FreqW-1:0] ki_step;
+  logic        [PhaseAccW-1:0] prop;
+  logic        [      HalfW:0] integ_low;
+  logic        [   DcoShift:0] integ_frac;
+  logic        [    HalfW-1:0] ki_high_q;
+  logic                        low_carry_q;
+  logic                        frac_carry_q;
+  phase_pair_t                 phi_pair;
+  phase_pair_t                 phi_pair_q;
+  logic        [PhaseAccW-1:0] phi_next;
+
+  assign ki_step    = hold ? '0 : ki_term_q;
+  assign prop       = hold ? '0 : kp_term_q;
+
+  // The 32-bit integrator add does not fit one cycle, so the lower half adds
+  // at the step and the upper half one cycle later with the registered carry.
+  // The integrator and the DCO phase are both complete by the context write.
+  assign integ_low  = {1'b0, integ[HalfW-1:0]} + {1'b0, ki_step[HalfW-1:0]};
+
+  // The DCO phase takes asr(I2, 8) as the upper words of the integrator and
+  // its term, plus the carry out of their low 8 bits.
+  assign integ_frac = {1'b0, integ[DcoShift-1:0]} + {1'b0, ki_step[DcoShift-1:0]};
+
+  tqm_csa #(
+      .Width(PhaseAccW),
+      .Terms(4)
+  ) u_phi_csa (
+      .terms({phi, integ[FreqW-1:DcoShift], ki_step[FreqW-1:DcoShift], prop}),
+      .sum  (phi_pair.sum),
+      .carry(phi_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(PhaseAccW)
+  ) u_phi_add (
+      .a       (phi_pair_q.sum),
+      .b       (phi_pair_q.carry),
+      .carry_in(frac_carry_q),
+      .sum     (phi_next)
+  );
+
   always_ff @(posedge clk) begin
-    if (step) integ_q <= hold ? integ : integ + ki_term_q;
-    prop_q <= hold ? '0 : kp_term_q;
-    phi_q  <= phi + PhaseAccW'(integ_q >>> DcoShift) + prop_q;
+    step_q <= step;
+
+    if (step) begin
+      integ_q[HalfW-1:0] <= integ_low[HalfW-1:0];
+      low_carry_q        <= integ_low[HalfW];
+      ki_high_q          <= ki_step[FreqW-1:HalfW];
+      frac_carry_q       <= integ_frac[DcoShift];
+      phi_pair_q         <= phi_pair;
+    end
+
+    if (step_q) begin
+      integ_q[FreqW-1:HalfW] <= integ[FreqW-1:HalfW] + ki_high_q + HalfW'(low_carry_q);
+      phi_q                  <= phi_next;
+    end
   end
 
 endmodule
