@@ -22,25 +22,40 @@ module tqm_car_fd
 
   localparam int unsigned ProdW = 32;
   localparam int unsigned WideW = 34;
-  localparam int unsigned PfW = DataW + FdScaleW + 1;
   localparam int unsigned Mag2W = 2 * DataW + 1;
+  localparam int unsigned Digits = (DataW + 1) / 2;
+  localparam int unsigned ScaleDigits = (FdScaleW + 2) / 2;
+  localparam int unsigned PfShift = 8;
+  localparam int unsigned PfWideW = FdFreqW + PfShift;
 
-  function automatic logic signed [DataW-1:0] rsat16(input logic signed [WideW-1:0] value,
-                                                     input int unsigned shift);
-    logic signed [WideW-1:0] rounded;
-    rounded = (value + (WideW'(1) <<< (shift - 1))) >>> shift;
-    if (rounded > WideW'(32767)) return 16'sh7fff;
-    if (rounded < -WideW'(32768)) return 16'sh8000;
-    return DataW'(rounded);
+  typedef logic [WideW-1:0] word_t;
+  typedef logic [Digits-1:0][2:0] digits_t;
+
+  // A product or sum in carry-save form
+  typedef struct packed {
+    word_t sum;
+    word_t carry;
+  } pair_t;
+
+  function automatic logic signed [DataW-1:0] sat16(input logic signed [WideW-1:0] value);
+    if (value > WideW'(32767)) return 16'sh7fff;
+    if (value < -WideW'(32768)) return 16'sh8000;
+    return DataW'(value);
   endfunction
 
-  function automatic logic signed [DataW-1:0] rsat16_var(input logic signed [ProdW-1:0] value,
-                                                         input logic [FdShiftW-1:0] shift);
-    logic signed [WideW-1:0] rounded;
-    rounded = (WideW'(value) + (WideW'(1) <<< (shift - 1))) >>> shift;
-    if (rounded > WideW'(32767)) return 16'sh7fff;
-    if (rounded < -WideW'(32768)) return 16'sh8000;
-    return DataW'(rounded);
+  // The limit test reads the rounded sum before the shift, with a mask of
+  // the bits at 15 + shift and above, so it runs beside the shifter.
+  function automatic logic signed [DataW-1:0] shift_sat(input word_t value, input word_t mask,
+                                                       input logic [FdShiftW-1:0] shift);
+    // Only the low 16 bits of the shifted sum are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic signed [WideW-1:0] shifted;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic                    over;
+    shifted = $signed(value) >>> shift;
+    over    = |((value ^ {WideW{value[WideW-1]}}) & mask);
+    if (over) return value[WideW-1] ? 16'sh8000 : 16'sh7fff;
+    return DataW'(shifted);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -71,20 +86,126 @@ module tqm_car_fd
   // ---------------------------------------------------------------------------
   // Stage 1: normalizing products, pending terms
   // ---------------------------------------------------------------------------
-  logic signed [ ProdW-1:0] yr_i_q;
-  logic signed [ ProdW-1:0] yr_q_q;
-  logic        [ ProdW-1:0] yy_i_q;
-  logic        [ ProdW-1:0] yy_q_q;
-  logic signed [   PfW-1:0] pf_q;
-  logic signed [FdCohW-1:0] coh1_q;
+  pair_t                               yr_i_q;
+  pair_t                               yr_q_q;
+  pair_t                               yy_i_q;
+  pair_t                               yy_q_q;
+  word_t                               round1_q;
+  word_t                               ovf_mask1_q;
+  logic        [          PfWideW-1:0] pf_sum_q;
+  logic        [          PfWideW-1:0] pf_carry_q;
+  logic signed [           FdCohW-1:0] coh1_q;
+  digits_t                             gain_digits;
+  digits_t                             y_i_digits;
+  digits_t                             y_q_digits;
+  logic        [ScaleDigits-1:0][ 2:0] scale_digits;
+  pair_t                               yr_i;
+  pair_t                               yr_q;
+  pair_t                               yy_i;
+  pair_t                               yy_q;
+  logic        [          PfWideW-1:0] pf_sum;
+  logic        [          PfWideW-1:0] pf_carry;
+
+  // Products in carry-save form, added in stage 2
+  tqm_booth #(
+      .Width(DataW)
+  ) u_gain_digits (
+      .value ({1'b0, state_in.gain}),
+      .negate(1'b0),
+      .digits(gain_digits)
+  );
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_y_i_digits (
+      .value (y.i),
+      .negate(1'b0),
+      .digits(y_i_digits)
+  );
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_y_q_digits (
+      .value (y.q),
+      .negate(1'b0),
+      .digits(y_q_digits)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (WideW)
+  ) u_yr_i (
+      .x     (y.i),
+      .digits(gain_digits),
+      .sum   (yr_i.sum),
+      .carry (yr_i.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (WideW)
+  ) u_yr_q (
+      .x     (y.q),
+      .digits(gain_digits),
+      .sum   (yr_q.sum),
+      .carry (yr_q.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (WideW)
+  ) u_yy_i (
+      .x     (y.i),
+      .digits(y_i_digits),
+      .sum   (yy_i.sum),
+      .carry (yy_i.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (WideW)
+  ) u_yy_q (
+      .x     (y.q),
+      .digits(y_q_digits),
+      .sum   (yy_q.sum),
+      .carry (yy_q.carry)
+  );
+
+  // Frequency product in carry-save form, wide enough that its shifted words
+  // and the carry out of their low bits give pf >>> 8 exactly
+  tqm_booth #(
+      .Width(FdScaleW + 1)
+  ) u_scale_digits (
+      .value ({1'b0, fd_scale(qam)}),
+      .negate(1'b0),
+      .digits(scale_digits)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(ScaleDigits),
+      .Width (PfWideW)
+  ) u_pf (
+      .x     (state_in.pfreq),
+      .digits(scale_digits),
+      .sum   (pf_sum),
+      .carry (pf_carry)
+  );
 
   always_ff @(posedge clk) begin
-    yr_i_q <= y.i * $signed({1'b0, state_in.gain});
-    yr_q_q <= y.q * $signed({1'b0, state_in.gain});
-    yy_i_q <= ProdW'(y.i * y.i);
-    yy_q_q <= ProdW'(y.q * y.q);
-    pf_q   <= state_in.pfreq * $signed({1'b0, fd_scale(qam)});
-    coh1_q <= state_in.coh - (state_in.coh >>> FdCohShift) + FdCohW'(state_in.pcoh);
+    yr_i_q      <= yr_i;
+    yr_q_q      <= yr_q;
+    yy_i_q      <= yy_i;
+    yy_q_q      <= yy_q;
+    round1_q    <= state_in.shift == '0 ? '0 : WideW'(1) << (state_in.shift - 1'b1);
+    ovf_mask1_q <= ~((WideW'(1) << (6'(state_in.shift) + 6'd15)) - 1'b1);
+    pf_sum_q    <= pf_sum;
+    pf_carry_q  <= pf_carry;
+    coh1_q      <= state_in.coh - (state_in.coh >>> FdCohShift) + FdCohW'(state_in.pcoh);
   end
 
   // ---------------------------------------------------------------------------
@@ -96,11 +217,107 @@ module tqm_car_fd
   logic signed [ FdCohW-1:0] coh2_q;
   logic                      hit2_q;
 
+  pair_t                     yr_i_pair;
+  pair_t                     yr_q_pair;
+  pair_t                     m2y2_pair;
+  word_t                     yr_i_sum;
+  word_t                     yr_q_sum;
+  // The sum of two squares stays below 2^32
+  /* verilator lint_off UNUSEDSIGNAL */
+  word_t                     m2y2_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tqm_csa #(
+      .Width(WideW),
+      .Terms(3)
+  ) u_yr_i_csa (
+      .terms({yr_i_q, round1_q}),
+      .sum  (yr_i_pair.sum),
+      .carry(yr_i_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(WideW)
+  ) u_yr_i_add (
+      .a       (yr_i_pair.sum),
+      .b       (yr_i_pair.carry),
+      .carry_in(1'b0),
+      .sum     (yr_i_sum)
+  );
+
+  tqm_csa #(
+      .Width(WideW),
+      .Terms(3)
+  ) u_yr_q_csa (
+      .terms({yr_q_q, round1_q}),
+      .sum  (yr_q_pair.sum),
+      .carry(yr_q_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(WideW)
+  ) u_yr_q_add (
+      .a       (yr_q_pair.sum),
+      .b       (yr_q_pair.carry),
+      .carry_in(1'b0),
+      .sum     (yr_q_sum)
+  );
+
+  tqm_csa #(
+      .Width(WideW),
+      .Terms(4)
+  ) u_m2y2_csa (
+      .terms({yy_i_q, yy_q_q}),
+      .sum  (m2y2_pair.sum),
+      .carry(m2y2_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(WideW)
+  ) u_m2y2_add (
+      .a       (m2y2_pair.sum),
+      .b       (m2y2_pair.carry),
+      .carry_in(1'b0),
+      .sum     (m2y2_sum)
+  );
+
+  // Frequency average, with the carry out of the low bits of pf
+  logic        [PfShift:0] pf_low;
+  logic        [FdFreqW-1:0] freq_sum;
+  logic        [FdFreqW-1:0] freq_carry;
+  logic        [FdFreqW-1:0] freq_next;
+
+  assign pf_low = {1'b0, pf_sum_q[PfShift-1:0]} + {1'b0, pf_carry_q[PfShift-1:0]};
+
+  tqm_csa #(
+      .Width(FdFreqW),
+      .Terms(5)
+  ) u_freq_csa (
+      .terms({
+        state_q[1].freq,
+        ~(state_q[1].freq >>> FdFrqShift),
+        pf_sum_q[PfWideW-1:PfShift],
+        pf_carry_q[PfWideW-1:PfShift],
+        FdFreqW'(1)
+      }),
+      .sum  (freq_sum),
+      .carry(freq_carry)
+  );
+
+  tqm_add_split #(
+      .Width(FdFreqW)
+  ) u_freq_add (
+      .a       (freq_sum),
+      .b       (freq_carry),
+      .carry_in(pf_low[PfShift]),
+      .sum     (freq_next)
+  );
+
   always_ff @(posedge clk) begin
-    u2_q.i  <= rsat16_var(yr_i_q, state_q[1].shift);
-    u2_q.q  <= rsat16_var(yr_q_q, state_q[1].shift);
-    m2y2_q  <= Mag2W'(yy_i_q) + Mag2W'(yy_q_q);
-    freq2_q <= state_q[1].freq - (state_q[1].freq >>> FdFrqShift) + FdFreqW'(pf_q >>> 8);
+    u2_q.i  <= shift_sat(yr_i_sum, ovf_mask1_q, state_q[1].shift);
+    u2_q.q  <= shift_sat(yr_q_sum, ovf_mask1_q, state_q[1].shift);
+    m2y2_q  <= m2y2_sum[Mag2W-1:0];
+    freq2_q <= freq_next;
     coh2_q  <= coh1_q;
     hit2_q  <= $signed((FdCohW + 1)'(coh1_q)) > $signed({1'b0, fd_level(qam_q[1])});
   end
@@ -108,18 +325,73 @@ module tqm_car_fd
   // ---------------------------------------------------------------------------
   // Stage 3: squares, power error, lock count
   // ---------------------------------------------------------------------------
-  logic signed [   ProdW-1:0] uii3_q;
-  logic signed [   ProdW-1:0] uqq3_q;
-  logic signed [   ProdW-1:0] uiq3_q;
+  pair_t                      uii3_q;
+  pair_t                      uqq3_q;
+  pair_t                      uiq3_q;
   logic signed [     Mag2W:0] pdiff3_q;
   logic signed [ FdFreqW-1:0] freq3_q;
   logic signed [  FdCohW-1:0] coh3_q;
   logic        [FdCountW-1:0] count3_q;
 
+  digits_t                    u_i_digits;
+  digits_t                    u_q_digits;
+  pair_t                      uii3;
+  pair_t                      uqq3;
+  pair_t                      uiq3;
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_u_i_digits (
+      .value (u2_q.i),
+      .negate(1'b0),
+      .digits(u_i_digits)
+  );
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_u_q_digits (
+      .value (u2_q.q),
+      .negate(1'b0),
+      .digits(u_q_digits)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (WideW)
+  ) u_uii3 (
+      .x     (u2_q.i),
+      .digits(u_i_digits),
+      .sum   (uii3.sum),
+      .carry (uii3.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (WideW)
+  ) u_uqq3 (
+      .x     (u2_q.q),
+      .digits(u_q_digits),
+      .sum   (uqq3.sum),
+      .carry (uqq3.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (WideW)
+  ) u_uiq3 (
+      .x     (u2_q.i),
+      .digits(u_q_digits),
+      .sum   (uiq3.sum),
+      .carry (uiq3.carry)
+  );
+
   always_ff @(posedge clk) begin
-    uii3_q   <= u2_q.i * u2_q.i;
-    uqq3_q   <= u2_q.q * u2_q.q;
-    uiq3_q   <= u2_q.i * u2_q.q;
+    uii3_q   <= uii3;
+    uqq3_q   <= uqq3;
+    uiq3_q   <= uiq3;
     pdiff3_q <= $signed({1'b0, m2y2_q}) - $signed((Mag2W + 1)'(state_q[2].power));
     freq3_q  <= freq2_q;
     coh3_q   <= coh2_q;
@@ -138,11 +410,90 @@ module tqm_car_fd
   logic signed [  FdCohW-1:0] coh4_q;
   logic        [FdCountW-1:0] count4_q;
 
+  pair_t                      vi_pair;
+  pair_t                      vq_pair;
+  pair_t                      m2u_pair;
+  word_t                      vi_sum;
+  word_t                      vq_sum;
+  // The sum of two squares stays below 2^32
+  /* verilator lint_off UNUSEDSIGNAL */
+  word_t                      m2u_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Rounded difference, the subtrahend as ~sum + ~carry + 2
+  tqm_csa #(
+      .Width(WideW),
+      .Terms(5)
+  ) u_vi_csa (
+      .terms({uii3_q, ~uqq3_q.sum, ~uqq3_q.carry, WideW'((1 << 11) + 2)}),
+      .sum  (vi_pair.sum),
+      .carry(vi_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(WideW)
+  ) u_vi_add (
+      .a       (vi_pair.sum),
+      .b       (vi_pair.carry),
+      .carry_in(1'b0),
+      .sum     (vi_sum)
+  );
+
+  tqm_csa #(
+      .Width(WideW),
+      .Terms(3)
+  ) u_vq_csa (
+      .terms({uiq3_q, WideW'(1 << 10)}),
+      .sum  (vq_pair.sum),
+      .carry(vq_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(WideW)
+  ) u_vq_add (
+      .a       (vq_pair.sum),
+      .b       (vq_pair.carry),
+      .carry_in(1'b0),
+      .sum     (vq_sum)
+  );
+
+  tqm_csa #(
+      .Width(WideW),
+      .Terms(4)
+  ) u_m2u_csa (
+      .terms({uii3_q, uqq3_q}),
+      .sum  (m2u_pair.sum),
+      .carry(m2u_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(WideW)
+  ) u_m2u_add (
+      .a       (m2u_pair.sum),
+      .b       (m2u_pair.carry),
+      .carry_in(1'b0),
+      .sum     (m2u_sum)
+  );
+
+  // The updated power stays within 32 bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Mag2W:0] power_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tqm_add_split #(
+      .Width(Mag2W + 1)
+  ) u_power_add (
+      .a       ((Mag2W + 1)'(state_q[3].power)),
+      .b       (pdiff3_q >>> FdPowShift),
+      .carry_in(1'b0),
+      .sum     (power_sum)
+  );
+
   always_ff @(posedge clk) begin
-    v4_q.i   <= rsat16(WideW'(uii3_q) - WideW'(uqq3_q), 12);
-    v4_q.q   <= rsat16(WideW'(uiq3_q), 11);
-    m2u4_q   <= (ProdW + 1)'(unsigned'(uii3_q)) + (ProdW + 1)'(unsigned'(uqq3_q));
-    power4_q <= FdPowerW'($signed((Mag2W + 1)'(state_q[3].power)) + (pdiff3_q >>> FdPowShift));
+    v4_q.i   <= sat16($signed(vi_sum) >>> 12);
+    v4_q.q   <= sat16($signed(vq_sum) >>> 11);
+    m2u4_q   <= m2u_sum[ProdW:0];
+    power4_q <= power_sum[FdPowerW-1:0];
     freq4_q  <= freq3_q;
     coh4_q   <= coh3_q;
     count4_q <= count3_q;
@@ -151,9 +502,14 @@ module tqm_car_fd
   // ---------------------------------------------------------------------------
   // Stage 5: fourth-power products, ring test, next normalization
   // ---------------------------------------------------------------------------
-  logic signed [   ProdW-1:0] vii5_q;
-  logic signed [   ProdW-1:0] vqq5_q;
-  logic signed [   ProdW-1:0] viq5_q;
+  pair_t                      vii5_q;
+  pair_t                      vqq5_q;
+  pair_t                      viq5_q;
+  digits_t                    v_i_digits;
+  digits_t                    v_q_digits;
+  pair_t                      vii5;
+  pair_t                      vqq5;
+  pair_t                      viq5;
   logic                       outer5_q;
   logic        [ FdGainW-1:0] gain5_q;
   logic        [FdShiftW-1:0] shift5_q;
@@ -170,10 +526,59 @@ module tqm_car_fd
     frac      = power_ext[6'(lead)+:4];
   end
 
+  tqm_booth #(
+      .Width(DataW)
+  ) u_v_i_digits (
+      .value (v4_q.i),
+      .negate(1'b0),
+      .digits(v_i_digits)
+  );
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_v_q_digits (
+      .value (v4_q.q),
+      .negate(1'b0),
+      .digits(v_q_digits)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (WideW)
+  ) u_vii5 (
+      .x     (v4_q.i),
+      .digits(v_i_digits),
+      .sum   (vii5.sum),
+      .carry (vii5.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (WideW)
+  ) u_vqq5 (
+      .x     (v4_q.q),
+      .digits(v_q_digits),
+      .sum   (vqq5.sum),
+      .carry (vqq5.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (WideW)
+  ) u_viq5 (
+      .x     (v4_q.i),
+      .digits(v_q_digits),
+      .sum   (viq5.sum),
+      .carry (viq5.carry)
+  );
+
   always_ff @(posedge clk) begin
-    vii5_q   <= v4_q.i * v4_q.i;
-    vqq5_q   <= v4_q.q * v4_q.q;
-    viq5_q   <= v4_q.i * v4_q.q;
+    vii5_q   <= vii5;
+    vqq5_q   <= vqq5;
+    viq5_q   <= viq5;
     outer5_q <= m2u4_q >= (ProdW + 1)'(fd_ring(qam_q[4]));
     gain5_q  <= fd_rsqrt(lead[0], frac);
     shift5_q <= FdShiftW'(lead[4:1]) + FdShiftW'(FdNormBase);
@@ -183,11 +588,51 @@ module tqm_car_fd
   // Stage 6: fourth power of the outer points
   // ---------------------------------------------------------------------------
   cplx_t w6_q;
+  pair_t wi_pair;
+  pair_t wq_pair;
+  word_t wi_sum;
+  word_t wq_sum;
+
+  tqm_csa #(
+      .Width(WideW),
+      .Terms(5)
+  ) u_wi_csa (
+      .terms({vii5_q, ~vqq5_q.sum, ~vqq5_q.carry, WideW'((1 << 12) + 2)}),
+      .sum  (wi_pair.sum),
+      .carry(wi_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(WideW)
+  ) u_wi_add (
+      .a       (wi_pair.sum),
+      .b       (wi_pair.carry),
+      .carry_in(1'b0),
+      .sum     (wi_sum)
+  );
+
+  tqm_csa #(
+      .Width(WideW),
+      .Terms(3)
+  ) u_wq_csa (
+      .terms({viq5_q, WideW'(1 << 11)}),
+      .sum  (wq_pair.sum),
+      .carry(wq_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(WideW)
+  ) u_wq_add (
+      .a       (wq_pair.sum),
+      .b       (wq_pair.carry),
+      .carry_in(1'b0),
+      .sum     (wq_sum)
+  );
 
   always_ff @(posedge clk) begin
     if (outer5_q) begin
-      w6_q.i <= rsat16(WideW'(vii5_q) - WideW'(vqq5_q), 13);
-      w6_q.q <= rsat16(WideW'(viq5_q), 12);
+      w6_q.i <= sat16($signed(wi_sum) >>> 13);
+      w6_q.q <= sat16($signed(wq_sum) >>> 12);
     end else begin
       w6_q <= '0;
     end
@@ -196,17 +641,83 @@ module tqm_car_fd
   // ---------------------------------------------------------------------------
   // Stage 7: correlation with the previous symbol
   // ---------------------------------------------------------------------------
-  logic signed [ProdW-1:0] qi7_q;
-  logic signed [ProdW-1:0] iq7_q;
-  logic signed [ProdW-1:0] ii7_q;
-  logic signed [ProdW-1:0] qq7_q;
-  cplx_t                   w7_q;
+  digits_t w_i_digits;
+  digits_t w_q_digits;
+  pair_t   qi7;
+  pair_t   iq7;
+  pair_t   ii7;
+  pair_t   qq7;
+  pair_t   qi7_q;
+  pair_t   iq7_q;
+  pair_t   ii7_q;
+  pair_t   qq7_q;
+  cplx_t   w7_q;
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_w_i_digits (
+      .value (w6_q.i),
+      .negate(1'b0),
+      .digits(w_i_digits)
+  );
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_w_q_digits (
+      .value (w6_q.q),
+      .negate(1'b0),
+      .digits(w_q_digits)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (WideW)
+  ) u_qi7 (
+      .x     (state_q[6].wprev.i),
+      .digits(w_q_digits),
+      .sum   (qi7.sum),
+      .carry (qi7.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (WideW)
+  ) u_iq7 (
+      .x     (state_q[6].wprev.q),
+      .digits(w_i_digits),
+      .sum   (iq7.sum),
+      .carry (iq7.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (WideW)
+  ) u_ii7 (
+      .x     (state_q[6].wprev.i),
+      .digits(w_i_digits),
+      .sum   (ii7.sum),
+      .carry (ii7.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (WideW)
+  ) u_qq7 (
+      .x     (state_q[6].wprev.q),
+      .digits(w_q_digits),
+      .sum   (qq7.sum),
+      .carry (qq7.carry)
+  );
 
   always_ff @(posedge clk) begin
-    qi7_q <= w6_q.q * state_q[6].wprev.i;
-    iq7_q <= w6_q.i * state_q[6].wprev.q;
-    ii7_q <= w6_q.i * state_q[6].wprev.i;
-    qq7_q <= w6_q.q * state_q[6].wprev.q;
+    qi7_q <= qi7;
+    iq7_q <= iq7;
+    ii7_q <= ii7;
+    qq7_q <= qq7;
     w7_q  <= w6_q;
   end
 
@@ -241,11 +752,55 @@ module tqm_car_fd
     shift_q[7] <= shift_q[6];
   end
 
+  // Correlation sums with the rounding half, the subtrahend as ~sum + ~carry + 2
+  localparam word_t CorrHalf = WideW'(1) << 11;
+
+  pair_t pfreq_pair;
+  pair_t pcoh_pair;
+  word_t pfreq_sum;
+  word_t pcoh_sum;
+
+  tqm_csa #(
+      .Width(WideW),
+      .Terms(5)
+  ) u_pfreq_csa (
+      .terms({qi7_q, ~iq7_q.sum, ~iq7_q.carry, CorrHalf + WideW'(2)}),
+      .sum  (pfreq_pair.sum),
+      .carry(pfreq_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(WideW)
+  ) u_pfreq_add (
+      .a       (pfreq_pair.sum),
+      .b       (pfreq_pair.carry),
+      .carry_in(1'b0),
+      .sum     (pfreq_sum)
+  );
+
+  tqm_csa #(
+      .Width(WideW),
+      .Terms(5)
+  ) u_pcoh_csa (
+      .terms({ii7_q, qq7_q, CorrHalf}),
+      .sum  (pcoh_pair.sum),
+      .carry(pcoh_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(WideW)
+  ) u_pcoh_add (
+      .a       (pcoh_pair.sum),
+      .b       (pcoh_pair.carry),
+      .carry_in(1'b0),
+      .sum     (pcoh_sum)
+  );
+
   always_comb begin
     next       = state_q[7];
     next.wprev = w7_q;
-    next.pfreq = rsat16(WideW'(qi7_q) - WideW'(iq7_q), 12);
-    next.pcoh  = rsat16(WideW'(ii7_q) + WideW'(qq7_q), 12);
+    next.pfreq = sat16($signed(pfreq_sum) >>> 12);
+    next.pcoh  = sat16($signed(pcoh_sum) >>> 12);
     next.power = power_q[7];
     next.gain  = gain_q[7];
     next.shift = shift_q[7];

@@ -133,17 +133,70 @@ module tqm_car_sweep
   // ---------------------------------------------------------------------------
   // Stages 4 and 5: offset in cycles per sample
   // ---------------------------------------------------------------------------
-  logic signed [SweepOffW-1:0] offset3_q;
-  logic signed [ OffProdW-1:0] prod4_q;
-  logic signed [ OffProdW-1:0] rounded;
+  localparam int unsigned RateMulW = 17;
+  localparam int unsigned RateDigits = (RateMulW + 1) / 2;
+
+  typedef logic [OffProdW-1:0] word_t;
+
+  // A product or sum in carry-save form
+  typedef struct packed {
+    word_t sum;
+    word_t carry;
+  } pair_t;
+
+  logic signed [ SweepOffW-1:0]      offset3_q;
+  pair_t                             prod4_q;
+  logic        [RateDigits-1:0][2:0] rate_digits;
+  pair_t                             prod;
+  pair_t                             round_pair;
+  word_t                             prod_sum;
+  logic signed [  OffProdW-1:0]      rounded;
 
   always_ff @(posedge clk) offset3_q <= entry_wr.offset;
 
   always_ff @(posedge clk) expired_q[LSweep:3] <= expired_q[LSweep-1:2];
 
-  always_ff @(posedge clk) prod4_q <= offset3_q * $signed({1'b0, rate_q[3]});
+  // Product in carry-save form, rounded in stage 5
+  tqm_booth #(
+      .Width(RateMulW)
+  ) u_rate_digits (
+      .value ({1'b0, rate_q[3]}),
+      .negate(1'b0),
+      .digits(rate_digits)
+  );
 
-  assign rounded = (prod4_q + OffProdW'(128)) >>> 8;
+  tqm_mul_cs #(
+      .XW    (SweepOffW),
+      .Digits(RateDigits),
+      .Width (OffProdW)
+  ) u_prod (
+      .x     (offset3_q),
+      .digits(rate_digits),
+      .sum   (prod.sum),
+      .carry (prod.carry)
+  );
+
+  always_ff @(posedge clk) prod4_q <= prod;
+
+  tqm_csa #(
+      .Width(OffProdW),
+      .Terms(3)
+  ) u_round_csa (
+      .terms({prod4_q, word_t'(128)}),
+      .sum  (round_pair.sum),
+      .carry(round_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(OffProdW)
+  ) u_round_add (
+      .a       (round_pair.sum),
+      .b       (round_pair.carry),
+      .carry_in(1'b0),
+      .sum     (prod_sum)
+  );
+
+  assign rounded = $signed(prod_sum) >>> 8;
 
   always_ff @(posedge clk) begin
     if (rounded > OffProdW'(8388607)) sweep_off <= 24'sh7fffff;

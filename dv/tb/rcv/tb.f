@@ -2,6 +2,12 @@
 // tb.f : recovery blocks testbench file list
 // =============================================================================
 
+// Arithmetic
+rtl/common/tqm_booth.sv
+rtl/common/tqm_csa.sv
+rtl/common/tqm_mul_cs.sv
+rtl/common/tqm_add_split.sv
+
 // Packages
 rtl/pkg/tqm_pkg.sv
 rtl/car/tqm_rcv_pkg.sv
