@@ -178,8 +178,8 @@ module tqm_agc
   // ---------------------------------------------------------------------------
   // Power detection
   // ---------------------------------------------------------------------------
-  logic        [PowW-1:0] square_i_q;
-  logic        [PowW-1:0] square_q_q;
+  csa_t                   square_i_q;
+  csa_t                   square_q_q;
   logic        [PowW-1:0] power_q;
   logic signed [  PowW:0] short_diff_q;
   logic signed [  PowW:0] long_diff_q;
@@ -199,10 +199,64 @@ module tqm_agc
   logic                   loss;
   gate_t                  gate_q;
 
+  // On-time squares in carry-save form
+  digits_t                on_i_digits;
+  digits_t                on_q_digits;
+  csa_t                   square_i;
+  csa_t                   square_q;
+  csa_t                   power_pair;
+
+  tqm_booth #(
+      .Width(MulW)
+  ) u_on_i_digits (
+      .value (MulW'(interp.pair.on.i)),
+      .negate(1'b0),
+      .digits(on_i_digits)
+  );
+
+  tqm_booth #(
+      .Width(MulW)
+  ) u_on_q_digits (
+      .value (MulW'(interp.pair.on.q)),
+      .negate(1'b0),
+      .digits(on_q_digits)
+  );
+
+  tqm_mul_cs #(
+      .XW    (MulW),
+      .Digits(Digits),
+      .Width (WordW)
+  ) u_square_i (
+      .x     (MulW'(interp.pair.on.i)),
+      .digits(on_i_digits),
+      .sum   (square_i.sum),
+      .carry (square_i.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (MulW),
+      .Digits(Digits),
+      .Width (WordW)
+  ) u_square_q (
+      .x     (MulW'(interp.pair.on.q)),
+      .digits(on_q_digits),
+      .sum   (square_q.sum),
+      .carry (square_q.carry)
+  );
+
+  tqm_csa #(
+      .Width(WordW),
+      .Terms(4)
+  ) u_power_csa (
+      .terms({square_i_q, square_q_q}),
+      .sum  (power_pair.sum),
+      .carry(power_pair.carry)
+  );
+
   always_ff @(posedge clk) begin
     if (interp.valid) begin
-      square_i_q <= unsigned'(PowW'(interp.pair.on.i * interp.pair.on.i));
-      square_q_q <= unsigned'(PowW'(interp.pair.on.q * interp.pair.on.q));
+      square_i_q <= square_i;
+      square_q_q <= square_q;
     end
     if (live_q[TInterp+1]) begin
       power_q <= power_sum[PowW-1:0];
@@ -220,8 +274,8 @@ module tqm_agc
   tqm_add_split #(
       .Width(WordW)
   ) u_power_add (
-      .a       (WordW'(square_i_q)),
-      .b       (WordW'(square_q_q)),
+      .a       (power_pair.sum),
+      .b       (power_pair.carry),
       .carry_in(1'b0),
       .sum     (power_sum)
   );
@@ -549,8 +603,8 @@ module tqm_agc
   // Rounding half of the ratio, less 2048 in Q4.11
   localparam word_t ErrBias = WordW'(8192) - (WordW'(2048) << 14);
 
-  logic        [    PowW-1:0] out_sq_i_q;
-  logic        [    PowW-1:0] out_sq_q_q;
+  csa_t                       out_sq_i_q;
+  csa_t                       out_sq_q_q;
   logic        [        19:0] out_round;
   logic        [     PnW-1:0] pn_q;
   digits_t                    recip_digits_q;
@@ -572,8 +626,17 @@ module tqm_agc
   csa_t                       step;
   csa_t                       step_pair;
   word_t                      step_sum;
+  digits_t                    out_i_digits;
+  digits_t                    out_q_digits;
+  csa_t                       out_sq_i;
+  csa_t                       out_sq_q;
+  csa_t                       out_pair;
+  // Only the rounded bits 12 to 31 of the sum are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  word_t                      out_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign out_round = 20'((out_sq_i_q + out_sq_q_q + 32'd2048) >> 12);
+  assign out_round = out_sum[31:12];
   assign err_wide  = 20'($signed(ratio_sum) >>> 14);
 
   tqm_booth #(
@@ -642,6 +705,63 @@ module tqm_agc
       .sum     (step_sum)
   );
 
+  // Output squares in carry-save form, rounded in the next cycle
+  tqm_booth #(
+      .Width(MulW)
+  ) u_out_i_digits (
+      .value (MulW'(y_on_q.i)),
+      .negate(1'b0),
+      .digits(out_i_digits)
+  );
+
+  tqm_booth #(
+      .Width(MulW)
+  ) u_out_q_digits (
+      .value (MulW'(y_on_q.q)),
+      .negate(1'b0),
+      .digits(out_q_digits)
+  );
+
+  tqm_mul_cs #(
+      .XW    (MulW),
+      .Digits(Digits),
+      .Width (WordW)
+  ) u_out_sq_i (
+      .x     (MulW'(y_on_q.i)),
+      .digits(out_i_digits),
+      .sum   (out_sq_i.sum),
+      .carry (out_sq_i.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (MulW),
+      .Digits(Digits),
+      .Width (WordW)
+  ) u_out_sq_q (
+      .x     (MulW'(y_on_q.q)),
+      .digits(out_q_digits),
+      .sum   (out_sq_q.sum),
+      .carry (out_sq_q.carry)
+  );
+
+  tqm_csa #(
+      .Width(WordW),
+      .Terms(5)
+  ) u_out_csa (
+      .terms({out_sq_i_q, out_sq_q_q, WordW'(2048)}),
+      .sum  (out_pair.sum),
+      .carry(out_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(WordW)
+  ) u_out_add (
+      .a       (out_pair.sum),
+      .b       (out_pair.carry),
+      .carry_in(1'b0),
+      .sum     (out_sum)
+  );
+
   // Copies of desc_q[7], gain_q[4] and desc_q[8] fields, loaded on their
   // strobes so that the products start from recoded digits
   always_ff @(posedge clk) begin
@@ -659,8 +779,8 @@ module tqm_agc
 
   always_ff @(posedge clk) begin
     if (live_q[TAgcOut-1]) begin
-      out_sq_i_q <= unsigned'(PowW'(y_on_q.i * y_on_q.i));
-      out_sq_q_q <= unsigned'(PowW'(y_on_q.q * y_on_q.q));
+      out_sq_i_q <= out_sq_i;
+      out_sq_q_q <= out_sq_q;
     end
     if (live_q[TAgcOut]) begin
       pn_q <= (|out_round[19:PnW]) ? '1 : out_round[PnW-1:0];
