@@ -548,7 +548,7 @@ module tqm_agc
     assign source = (k == 0) ? mf.pair.mid.i :
                     (k == 1) ? mf.pair.mid.q :
                     (k == 2) ? mf.pair.on.i : mf.pair.on.q;
-    assign x      = MulW'(source);
+    assign x = MulW'(source);
 
     tqm_mul_cs #(
         .XW    (MulW),

@@ -46,7 +46,7 @@ module tqm_car_fd
   // The limit test reads the rounded sum before the shift, with a mask of
   // the bits at 15 + shift and above, so it runs beside the shifter.
   function automatic logic signed [DataW-1:0] shift_sat(input word_t value, input word_t mask,
-                                                       input logic [FdShiftW-1:0] shift);
+                                                        input logic [FdShiftW-1:0] shift);
     // Only the low 16 bits of the shifted sum are read
     /* verilator lint_off UNUSEDSIGNAL */
     logic signed [WideW-1:0] shifted;
@@ -86,25 +86,25 @@ module tqm_car_fd
   // ---------------------------------------------------------------------------
   // Stage 1: normalizing products, pending terms
   // ---------------------------------------------------------------------------
-  pair_t                               yr_i_q;
-  pair_t                               yr_q_q;
-  pair_t                               yy_i_q;
-  pair_t                               yy_q_q;
-  word_t                               round1_q;
-  word_t                               ovf_mask1_q;
-  logic        [          PfWideW-1:0] pf_sum_q;
-  logic        [          PfWideW-1:0] pf_carry_q;
-  logic signed [           FdCohW-1:0] coh1_q;
-  digits_t                             gain_digits;
-  digits_t                             y_i_digits;
-  digits_t                             y_q_digits;
-  logic        [ScaleDigits-1:0][ 2:0] scale_digits;
-  pair_t                               yr_i;
-  pair_t                               yr_q;
-  pair_t                               yy_i;
-  pair_t                               yy_q;
-  logic        [          PfWideW-1:0] pf_sum;
-  logic        [          PfWideW-1:0] pf_carry;
+  pair_t                              yr_i_q;
+  pair_t                              yr_q_q;
+  pair_t                              yy_i_q;
+  pair_t                              yy_q_q;
+  word_t                              round1_q;
+  word_t                              ovf_mask1_q;
+  logic        [    PfWideW-1:0]      pf_sum_q;
+  logic        [    PfWideW-1:0]      pf_carry_q;
+  logic signed [     FdCohW-1:0]      coh1_q;
+  digits_t                            gain_digits;
+  digits_t                            y_i_digits;
+  digits_t                            y_q_digits;
+  logic        [ScaleDigits-1:0][2:0] scale_digits;
+  pair_t                              yr_i;
+  pair_t                              yr_q;
+  pair_t                              yy_i;
+  pair_t                              yy_q;
+  logic        [    PfWideW-1:0]      pf_sum;
+  logic        [    PfWideW-1:0]      pf_carry;
 
   // Products in carry-save form, added in stage 2
   tqm_booth #(
@@ -282,10 +282,10 @@ module tqm_car_fd
   );
 
   // Frequency average, with the carry out of the low bits of pf
-  logic        [PfShift:0] pf_low;
-  logic        [FdFreqW-1:0] freq_sum;
-  logic        [FdFreqW-1:0] freq_carry;
-  logic        [FdFreqW-1:0] freq_next;
+  logic [  PfShift:0] pf_low;
+  logic [FdFreqW-1:0] freq_sum;
+  logic [FdFreqW-1:0] freq_carry;
+  logic [FdFreqW-1:0] freq_next;
 
   assign pf_low = {1'b0, pf_sum_q[PfShift-1:0]} + {1'b0, pf_carry_q[PfShift-1:0]};
 
@@ -300,7 +300,7 @@ module tqm_car_fd
         pf_carry_q[PfWideW-1:PfShift],
         FdFreqW'(1)
       }),
-      .sum  (freq_sum),
+      .sum(freq_sum),
       .carry(freq_carry)
   );
 
@@ -502,20 +502,20 @@ module tqm_car_fd
   // ---------------------------------------------------------------------------
   // Stage 5: fourth-power products, ring test, next normalization
   // ---------------------------------------------------------------------------
-  pair_t                      vii5_q;
-  pair_t                      vqq5_q;
-  pair_t                      viq5_q;
-  digits_t                    v_i_digits;
-  digits_t                    v_q_digits;
-  pair_t                      vii5;
-  pair_t                      vqq5;
-  pair_t                      viq5;
-  logic                       outer5_q;
-  logic        [ FdGainW-1:0] gain5_q;
-  logic        [FdShiftW-1:0] shift5_q;
-  logic        [         4:0] lead;
-  logic        [         3:0] frac;
-  logic        [FdPowerW+3:0] power_ext;
+  pair_t                  vii5_q;
+  pair_t                  vqq5_q;
+  pair_t                  viq5_q;
+  digits_t                v_i_digits;
+  digits_t                v_q_digits;
+  pair_t                  vii5;
+  pair_t                  vqq5;
+  pair_t                  viq5;
+  logic                   outer5_q;
+  logic    [ FdGainW-1:0] gain5_q;
+  logic    [FdShiftW-1:0] shift5_q;
+  logic    [         4:0] lead;
+  logic    [         3:0] frac;
+  logic    [FdPowerW+3:0] power_ext;
 
   always_comb begin
     lead = '0;
