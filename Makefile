@@ -59,7 +59,7 @@ SYNTH_THREADS ?= 8
 ci:
 	@passed=0; failed=0; \
 	for step in lint test elab formal coverage mutants; do \
-	  jobs=1; [ $$step = formal ] && jobs=2; \
+	  jobs=1; [ $$step = formal ] && jobs=2; [ $$step = test ] && jobs=4; \
 	  if $(MAKE) --no-print-directory -k -j$$jobs $$step; then passed=$$((passed + 1)); \
 	  else failed=$$((failed + 1)); echo "ci: step $$step failed"; fi; \
 	done; \
