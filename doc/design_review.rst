@@ -6,9 +6,10 @@ Tanzanite-QAM Design Review Findings
 
 The architecture was reviewed before design work by reviewers who had only the
 customer requirements and the plan, and a second reading of the plan later
-added five cases. Each row gives the failing case, its severity, the fix in the
-design (or the reason for none) and the test or run that covers it. A test
-named as planned does not exist yet, and the row says so.
+added five cases. The built design was read twice more, once for its changes
+to the plan and once as landed. Each row gives the failing case, its
+severity, the fix in the design (or the reason for none) and the test or run
+that covers it.
 
 First Review
 ============
@@ -31,7 +32,8 @@ The findings of the first review are listed below.
      - A context-init slot writes the cold-start taps to both rows. A
        per-channel saved-valid flag gates every restore.
      - ctx unit testbench (both rows written on init, saved-valid cleared on
-       restart). Warm reacquisition is not built yet.
+       restart), sup unit testbench (loss without a save goes to COLD),
+       top-level test cold_early_ci.
    * - 2
      - A restart fires in the cycle in which the channel is reissued, and the
        first slot after a rate change uses the old sample need.
@@ -48,8 +50,8 @@ The findings of the first review are listed below.
      - A maximum freeze length with reseeding of the power references,
        detection armed after the AGC settles, and sequencer timers running
        through a freeze.
-     - Arming after settling is built. The maximum freeze length is not built
-       yet. Planned test: +10 dB level step at cold start and while locked.
+     - agc and sup unit testbenches (longest freeze, reseed), top-level test
+       level_step_ci (+10 dB step at cold start and while locked).
    * - 4
      - At Fs/Rs near 20 the next window starts beyond the newest sample, and an
        unsigned balance wraps.
@@ -64,8 +66,9 @@ The findings of the first review are listed below.
        error.
      - serious
      - A matched antisymmetric correlator on the raw phase error.
-     - Not built yet. Planned tests: +90 and -90 degree jumps at 16-QAM and
-       256-QAM.
+     - Built. rcv and car unit testbenches, top-level tests phase_jump_ci,
+       phase_jump_p90, phase_jump_m90 and phase_jump_fa. The correlator
+       misses most jumps, which the README lists as a known issue.
    * - 6
      - Resampling a wideband input folds noise into the band.
      - serious
@@ -78,33 +81,36 @@ The findings of the first review are listed below.
      - Residual FM at 1 MBd slides the signal through the matched filter.
      - serious
      - Frequency offload from the fine loop into the coarse mixer.
-     - Offload is built. Planned test: 100 kHz peak-to-peak FM at 1 MBd and 7
-       MBd.
+     - Top-level tests fm_ci, fm100k_7mbd and fm100k_1mbd. The 1 MBd channel
+       does not lock under FM, which the README lists as a known issue.
    * - 8
      - The fine loop bandwidth for residual FM was ambiguous.
      - serious
      - Loop gains are given as natural frequency per symbol, with presets.
-     - Presets in the carrier chapter. Planned test: the FM test of row 7.
+     - Presets in the carrier chapter. The FM tests of row 7.
    * - 9
      - A warm restore has no path for the saved frequency.
      - serious
      - The carrier unit keeps the saved coarse and fine frequency and restores
        them on the descriptor's restore flag.
-     - Not covered yet. Planned test: warm reacquisition at +12% offset.
+     - car unit testbench (save and restore), top-level tests dropout_ci and
+       warm12 (warm reacquisition at +12% offset).
    * - 10
      - The impulse freeze starts one symbol late and lets a large detector
        output into the loops.
      - serious
      - Impulse detection on the interpolator output ahead of the matched
        filter, gating every update of the same slot.
-     - Built. Planned test: impulse burst 20 dB above the signal during LMS
-       tracking.
+     - Top-level tests impulse_ci and impulse (burst 20 dB above the signal
+       during LMS tracking).
    * - 11
      - A cold reacquisition restarts the sweep from zero, so lock time has no
        bound.
      - serious
-     - The sweep position survives a cold reacquisition.
-     - Not built yet (the sweep belongs to the recovery work).
+     - The sweep position survives a cold reacquisition, a failed position is
+       skipped for one pass, and a dwell that expires goes through COLD.
+     - rcv unit testbench (sweep entry through init and COLD), top-level tests
+       pullin_ci, pullin5, pullin18 and false_lock.
    * - 12
      - Tap energy does not fit the idle lane cycles of one slot.
      - minor
@@ -134,14 +140,15 @@ rules are in the Datapath Specification and the test plan.
      - serious
      - Before LOCKED the band-edge powers ahead of the matched filter are
        compared, and a lock on a spectrum about Rs/4 off centre is rejected.
-     - Not built yet. Planned test: 16-QAM at +18% with the sweep at 0.
+     - Top-level test band_edge_ci (16-QAM at +18% with the sweep at 0).
    * - 2
      - An equalizer that diverges in TRACK or ACQUIRE is never reset, so the
        channel sweeps forever.
      - serious
      - The DFE is neither applied nor adapted in ACQUIRE. Divergence leads to
        COLD from every active state, and a TRACK timeout goes through COLD.
-     - Partly built. Planned test: forced coefficient blow-up in TRACK.
+     - sup unit testbench (divergence from every active state), top-level
+       test diverge_ci (all step shifts 0).
    * - 3
      - Coarse mixer words applied at write-back make a channel's output depend
        on the other channels' load.
@@ -155,8 +162,10 @@ rules are in the Datapath Specification and the test plan.
      - During a freeze at the steepest slope of 100 kHz residual FM the held
        DCO drifts by 13 degrees and 256-QAM loses lock.
      - serious
-     - The DCO follows a smoothed frequency slope during a freeze.
-     - Not built yet. Planned test: impulse at the steepest FM slope at 1 MBd.
+     - The carrier loop is of third order in LOCKED and WARM, and a frozen
+       slot advances the integrator by its slope.
+     - car unit testbench (frozen slots on a frequency ramp). No top-level
+       test places an impulse at the steepest FM slope yet.
    * - 5
      - Several configuration writes reach the signal path before the restart
        that should apply them.
@@ -201,16 +210,17 @@ findings are listed below.
        level in ACQUIRE, because the DFE is off there.
      - serious
      - A late acquisition phase adapts the FFE and DFE by LMS after the
-       frequency detector locks. It belongs to the recovery sequencer, which
-       is not in the build yet.
-     - Not covered yet. Planned test: CableLabs 2 echo with the sweep active.
+       frequency detector locks. The sequencer runs TRACK with LMS, and the
+       DFE joins 2,000 symbols after the hand-over.
+     - Top-level tests echo_sweep_ci and echo_sweep. The echo channels do not
+       lock, which the README lists as a known issue.
    * - 3
      - A 10 us dropout at 1 MBd lasts 10 symbols, too short for the
        signal-loss flag and the short error average.
      - serious
      - Loss is flagged on a run of four low-power symbols and confirmed by the
-       error power. It belongs to the recovery sequencer.
-     - Not covered yet. Planned test: dropout at 1 MBd and 7 MBd.
+       error power.
+     - Top-level tests dropout_ci and dropout (1 MBd and 7 MBd).
    * - 4
      - FIRST came back every 65,536 symbols, because it was taken from a
        wrapping symbol count.
@@ -243,9 +253,98 @@ findings are listed below.
        its own slot.
      - minor
      - The jump is reported on the channel's next beat.
-     - Not built yet (recovery work).
+     - Bit-exact scoreboard of the PHASE_JUMP flag in every top-level test.
    * - 9
      - An impulse that peaks on a mid instant is caught only above 19.6 dB.
      - minor
      - Detection on the larger of the mid and on-time powers.
-     - Not built yet (recovery work).
+     - Not built. The gain control detects on the on-time interpolant only,
+       which the README lists as a known issue.
+
+Review of the Built Design
+==========================
+
+The landed design was read again, and its CI was run on a clean clone. The
+findings are listed below, heaviest first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1
+     - On plain AWGN at zero offset some channels never left acquisition
+       (1 of 16 at 32-QAM, 2 at 64-QAM, 9 at 128-QAM, 1 at 256-QAM), and the
+       measure tests passed because SER was judged over locked channels
+       only. The hand-over level lay above the short error power of an
+       output with no phase structure (4096 x 2/3), so every settled CMA
+       output handed over, and TRACK then sat in a false decision-directed
+       equilibrium for longer than the run.
+     - serious
+     - The hand-over needs a 1,024-symbol window within 3 dB of the lock MER
+       after at least 2,048 symbols (and detector lock at 16, 64 and
+       256-QAM), a failed window in TRACK or WARM leaves the state, and the
+       carrier loop is narrower in ACQUIRE at 128-QAM. Every measure test
+       fails a channel that does not reach LOCKED within the lock-time bound
+       of its constellation.
+     - ser16_ci to ser256_ci and mer256_ci (lock time of every channel
+       against the bound of the sequencer chapter).
+   * - 2
+     - The 480 MHz clock was missed by 255.7 ps in synthesis.
+     - serious
+     - The lane operands and operation code are registered after the one-hot
+       merge, the carrier-loop integrator and DCO phase adds are split with a
+       registered carry, and the detector, sweep and gain-control products
+       are kept in carry-save form into the next stage. Paths in the
+       equalizer, timing, slicer, context and sequencer units close. The
+       remaining paths are in the gain control and the carrier unit, which
+       the README lists.
+     - make synth (README figures).
+   * - 3
+     - Booth recoding, carry-save compression and split adds were written
+       again in eleven units.
+     - minor
+     - One recoder, one carry-save multiplier, one compressor tree and one
+       split adder in the common folder, instantiated where a product or add
+       spans stages. The two RAM wrappers share their flop array.
+     - Every unit testbench and the top-level tests, bit-exact against the
+       unchanged model.
+   * - 4
+     - The 1 MBd channel of mer256 reached 30.50 dB against 31.22 dB of the
+       floating-point receiver.
+     - serious
+     - The gain-control step was the cause: at shift 9 the symbol power spread
+       of 256-QAM enters the gain. The gain-control shift is 10 at every
+       rate, the timing tracking loop is narrower, and the equalizer halves
+       its steps near lock (the fine mode).
+     - make model-long (mer256, 1 MBd 30.84 dB from the soft outputs), and
+       mer256_ci on the design for the 7 MBd channel.
+   * - 5
+     - The long MER and SER runs never finished on the design.
+     - minor
+     - Top-level tests run four at a time after their simulators are built.
+       A multithreaded build is available for long runs on an idle host.
+     - make model-long runs the long recovery cases on the bit-exact model,
+       and the README marks the figures that come from it. The long set was
+       not run on the design.
+   * - 6
+     - The slicer testbench did not parse in Verible, RESTART_PENDING was
+       not checked at the cycle after the request, and the timing and
+       equalizer units carry their delay lines through about 13,000 flops.
+     - minor
+     - Every SystemVerilog file parses in Verible and every file without
+       hand-aligned tables is in its layout, which make lint checks. The
+       register test reads RESTART_PENDING around the request. The delay
+       lines are unchanged.
+     - make lint, top-level test regs. The flop count and the twelve files
+       with aligned tables outside Verible's layout are known issues.
+   * - 7
+     - The band-edge check, divergence from every active state and the DCO
+       slope during a freeze were specified but not built.
+     - serious
+     - Built with the recovery machinery (second review, rows 1, 2 and 4).
+     - band_edge_ci, diverge_ci, car unit testbench.
