@@ -748,40 +748,31 @@ outputs over the LOCKED beats after a settling count. For the symbol error
 rate the decisions are aligned with the transmitted symbols by the lag and
 quarter turn that match best on the first 256 locked beats.
 
-The results of the design on ``mer256`` are given below, with 20,000 beats of
-settling.
+The figures of the design on the CI cases are given below. Each SER case
+runs 16 channels of one constellation at Fs/Rs of 2.86 with 4,000 beats of
+settling, and every channel must reach LOCKED within the lock-time bound of
+the sequencer chapter. ``ser256_ci`` runs 21,000 symbols per channel so that
+its bound of 16,384 symbols fits, and the others 8,000.
 
-=========  ======  =============  ==============  ====================
-Channel    Fs/Rs   MER register   MER from soft   Floating-point MER
-=========  ======  =============  ==============  ====================
-0          2.86    30.13 dB       30.21 dB        31.15 dB
-1          20      29.69 dB       29.73 dB        31.22 dB
-=========  ======  =============  ==============  ====================
+================  ========  =================  ==================  =========  ========
+Test              Locked    Latest lock        Errors / symbols    SER        Loss
+================  ========  =================  ==================  =========  ========
+ser16_ci          16 / 16   3,073              95 / 63,988         1.48e-3    0.26 dB
+ser32_ci          16 / 16   4,097              95 / 63,891         1.49e-3    0.29 dB
+ser64_ci          16 / 16   6,145              80 / 61,552         1.30e-3    0.22 dB
+ser128_ci         16 / 16   4,097              87 / 63,794         1.36e-3    0.22 dB
+ser256_ci         16 / 16   7,169              505 / 237,136       2.13e-3    0.56 dB
+================  ========  =================  ==================  =========  ========
 
-The model gives the same MER to 0.01 dB.
+The loss is the implementation loss against theory, which the SER check
+allows up to 1 dB. On ``mer256_ci`` channel 0 (7 MBd) locked after 3,073
+symbols and read 30.86 dB in the MER register and 30.74 dB from the soft
+outputs over 4,999 beats, against 31.15 dB of the floating-point receiver.
 
-With the 32-bit coarse frequency of the carrier chapter the design matches
-the model bit for bit at OFFLOAD_SHIFT 10 on ``smoke16`` and on every SER case
-of CI. The CI cases gave the symbol error rates below over 8,000 symbols per
-channel, with 4,000 beats of settling, before the lock bound was added. The
-channels that never locked now fail their tests.
-
-================  =======  ===================  =========  =================
-Case              Locked   Errors / symbols     SER        Against theory
-================  =======  ===================  =========  =================
-ser_qam16_2p86    16       90 / 63,988          1.41e-3    agrees
-ser_qam32_2p86    15       77 / 57,549          1.34e-3    agrees
-ser_qam64_2p86    14       78 / 55,796          1.40e-3    agrees
-ser_qam128_2p86   7        39 / 27,992          1.39e-3    agrees
-ser_qam256_2p86   15       130 / 57,553         2.26e-3    agrees
-================  =======  ===================  =========  =================
-
-On ``mer256_ci`` channel 0 locked after 3,073 symbols and read 31.11 dB in
-the MER register and 30.88 dB from the soft outputs over 4,999 beats, against
-31.15 dB of the floating-point receiver. With the model alone, raising both
-timing shifts by 2 lifts the MER of ``mer256`` to 30.98 and 30.45 dB and lowers the SER of
-``ser_qam256_20`` from 7.1e-3 to 2.3e-3, while a carrier loop at
-w_n T = 0.03 locks fewer channels than the preset at 0.01.
+``make model-long`` runs the long recovery cases on the model alone, with
+the sweep on for the pull-in cases. The model matches the design beat for
+beat on every CI test, and these cases run for hours on the design, so their
+figures in the README come from the model and are marked so.
 
 5 Test Plan and Coverage
 ========================
@@ -872,11 +863,13 @@ IRQ_STATUS W1C on event   ``irq_clear_event_c``      backpressure
 ========================  =========================  ===========================
 
 A sequencer decision is the state written at the end of a slot. WARM and COLD
-have codes but no path in the sequencer that writes them, so they have no
-point. OFF is decided only when a channel is disabled while its slot is in
-flight. The sequencer ties its restore flags low, so restore slots are
-reached only by the context unit testbench, and the CI cases hold no impulse
-that would start a freeze. A counter clear meets an event when the write to a
+have no cover point of their own. The sequencer unit testbench reaches every
+transition into and out of them, and the top-level test diverge_ci reaches
+COLD in the engine. OFF is decided only when a channel is disabled while its slot is in
+flight. Restore slots follow a loss of lock with a valid save (dropout_ci) and
+freeze slots follow an impulse (impulse_ci). Both tests are in group known,
+whose runs the coverage does not count, so the two points are reached by the
+context unit testbench. A counter clear meets an event when the write to a
 status counter or to DIS_COUNT falls in the cycle of a counted event, and a
 W1C of IRQ_STATUS meets an event when a cleared cause fires in the same cycle.
 
@@ -1010,7 +1003,7 @@ band_edge_ci       known  ``band_edge``, 16-QAM at +18 % with the sweep at
                           position 0, never LOCKED, COLD counted
 false_lock         long   ``false_lock``, the same with the sweep on, LOCKED
                           within 400,000 symbols after at least one COLD
-diverge_ci         known  ``diverge``, every step shift 0, DIVERGE and COLD
+diverge_ci         ci     ``diverge``, every step shift 0, DIVERGE and COLD
                           counted
 =================  =====  ==================================================
 
