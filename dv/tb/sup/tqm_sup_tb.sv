@@ -575,6 +575,12 @@ module tqm_sup_tb;
       if (r.live) begin
         check_write(r);
         store[r.ch] = seg.wr_data;
+      end else if ({csr.st_ch, csr.st_state, csr.st_saved_valid, csr.st_mer, csr.st_car_freq,
+                    csr.st_tim_freq, csr.st_power, csr.st_coef_sat, csr.ev_lock,
+                    csr.ev_lock_loss, csr.ev_warm, csr.ev_cold, csr.ev_diverge,
+                    csr.ev_impulse, csr.ev_phase_jump, csr.ev_phase_dir} !== '0) begin
+        errors++;
+        $error("status or event not 0 without a slot at cycle %0d", cyc);
       end
 
       // inputs of the next cycle
