@@ -68,6 +68,11 @@ foreach macro $MACROS {
 }
 read_rtl {*}$rtl_options $sources
 
+# A run for the area of each unit keeps the named units apart
+if {[info exists ::env(SYNTH_KEEP)] && $::env(SYNTH_KEEP) ne ""} {
+  set_keep_hierarchy -in_place {*}$::env(SYNTH_KEEP)
+}
+
 set_design_rules -same_polarity
 set_reset_inputs $RESET
 read_sdc $SDC
