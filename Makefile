@@ -49,7 +49,7 @@ SDC           := syn/$(TOP).sdc
 SYNTH_DIR     := build/synth
 SYNTH_THREADS ?= 8
 
-.PHONY: ci lint lint-verible test test-units test-top elab formal synth mutants
+.PHONY: ci lint lint-verible test test-units test-top elab formal synth synth-area mutants
 
 # -----------------------------------------------------------------------------
 # CI
@@ -167,8 +167,15 @@ synth:
 	SYNTH_TOP=$(TOP) SYNTH_SDC=$(SDC) SYNTH_FILE_LIST=rtl/tqm.f \
 	SYNTH_LIBS="$(CELL_LIBS) $(MACRO_LIBS)" SYNTH_MACROS="$(RAM_MACROS)" \
 	SYNTH_DONT_USE="$(DONT_USE)" SYNTH_RESET=$(RESET) \
-	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_OUT_DIR=$(SYNTH_DIR) \
+	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_OUT_DIR=$(SYNTH_DIR) SYNTH_KEEP="$(SYNTH_KEEP)" \
 	$(synth_run) 2>&1 | tee $(SYNTH_DIR)/synth.log
+
+# Area of each unit, from a run that keeps the units apart. Its slack and
+# cell count are not those of make synth, which flattens the design.
+SYNTH_UNITS := tqm_reg tqm_ctx tqm_car_mix tqm_tim tqm_agc tqm_eq tqm_car tqm_slc tqm_sup
+
+synth-area:
+	@$(MAKE) --no-print-directory synth SYNTH_DIR=build/synth_area SYNTH_KEEP="$(SYNTH_UNITS)"
 
 # -----------------------------------------------------------------------------
 # Mutants
