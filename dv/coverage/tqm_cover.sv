@@ -27,7 +27,7 @@ module tqm_ctx_cover
   logic restart_on_beat;
 
   assign restart_in_flight = |(u_sched.pending_q & u_sched.in_flight_q);
-  assign restart_on_beat   = u_in.accept && u_in.restart_run[u_in.in_sel];
+  assign restart_on_beat   = u_in.accept && u_in.restart_due[u_in.in_sel];
 
   restart_in_flight_c :
   cover property (@(posedge clk) disable iff (!rst_n) restart_in_flight);
