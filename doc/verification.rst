@@ -876,33 +876,33 @@ W1C of IRQ_STATUS meets an event when a cleared cause fires in the same cycle.
 5.4 Results
 -----------
 
-The measured totals are given below, with the three exclusions of
+The measured totals are given below, with the four exclusions of
 ``exclusions.txt`` applied.
 
 ==========  ===================  ========
 Measure     Hit / points         Coverage
 ==========  ===================  ========
-lines       1,608 / 1,617        99.4 %
-branches    704 / 736            95.7 %
+lines       1,171 / 1,177        99.5 %
+branches    765 / 798            95.9 %
 ==========  ===================  ========
 
-The files below 90 % of their branches are listed below. Every line is at
-or above 96 %.
+The files below 90 % of their branches are listed below. Every file is at
+or above 95 % of its lines.
 
-==========================  ========  ========
-File                        Lines     Branches
-==========================  ========  ========
-``car/tqm_car_derot.sv``    100 %     87.5 %
-``car/tqm_car_fd.sv``       100 %     66.7 %
-``car/tqm_car_pd.sv``       100 %     83.3 %
-``eq/tqm_eq_filter.sv``     100 %     83.3 %
-``eq/tqm_eq_update.sv``     100 %     83.3 %
-==========================  ========  ========
+===========================  ========  ========
+File                         Lines     Branches
+===========================  ========  ========
+``car/tqm_car_derot.sv``     100 %     83.3 %
+``car/tqm_car_fd.sv``        100 %     75.0 %
+``car/tqm_car_pd.sv``        100 %     75.0 %
+``common/tqm_ram_1r1w.sv``   100 %     87.5 %
+``eq/tqm_eq_filter.sv``      100 %     83.3 %
+``eq/tqm_eq_update.sv``      100 %     89.3 %
+===========================  ========  ========
 
-The branch misses are saturation arms of the datapath that the CI cases never
-drive into, and the clamps of the frequency detector, which the engine does
-not instantiate yet. The figures come from ``make coverage`` in a CI run on a
-clean clone, in which every cover point of Section 5.3 was hit.
+The branch misses are saturation and clamp arms of the datapath that the CI
+cases never drive into. The figures come from ``make coverage`` on a clean
+clone, in which every cover point of Section 5.3 was hit.
 
 5.5 Lock and Recovery Targets
 -----------------------------
