@@ -35,6 +35,7 @@ def render(values):
 
 package tqm_sincos_rom_pkg;
 
+  // verilog_format: off
   localparam int unsigned SinIdxW     = {INDEX_BITS};
   localparam int unsigned SinAmpW     = {width};
   localparam int unsigned SinRomDepth = {DEPTH};
@@ -42,6 +43,7 @@ package tqm_sincos_rom_pkg;
   localparam logic [SinAmpW-1:0] SinRom[SinRomDepth] = '{{
 {body}
   }};
+  // verilog_format: on
 
 endpackage
 """

@@ -4,6 +4,7 @@
 
 package tqm_sincos_rom_pkg;
 
+  // verilog_format: off
   localparam int unsigned SinIdxW     = 10;
   localparam int unsigned SinAmpW     = 15;
   localparam int unsigned SinRomDepth = 1025;
@@ -139,5 +140,6 @@ package tqm_sincos_rom_pkg;
       15'd16383, 15'd16383, 15'd16383, 15'd16384, 15'd16384, 15'd16384, 15'd16384, 15'd16384,
       15'd16384
   };
+  // verilog_format: on
 
 endpackage

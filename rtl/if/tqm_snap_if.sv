@@ -13,15 +13,31 @@ interface tqm_snap_if;
 
   // state to the registers
   logic                 busy;
+  // verilog_format: off
   logic                 done;      // pulse, capture complete
   logic [5:0]           count;     // soft symbols captured
+  // verilog_format: on
 
   // read port, data valid one cycle after the address
   logic [SnapAddrW-1:0] rd_addr;
   logic [31:0]          rd_data;
 
-  modport regs(output start, output ch, output rd_addr, input busy, input done, input count,
-               input rd_data);
-  modport snap(input start, input ch, input rd_addr, output busy, output done, output count,
-               output rd_data);
+  modport regs(
+      output start,
+      output ch,
+      output rd_addr,
+      input busy,
+      input done,
+      input count,
+      input rd_data
+  );
+  modport snap(
+      input start,
+      input ch,
+      input rd_addr,
+      output busy,
+      output done,
+      output count,
+      output rd_data
+  );
 endinterface

@@ -9,21 +9,21 @@ module tqm_reg
     parameter bit CrossEn    = 1'b1,
     parameter bit SnapshotEn = 1'b1
 ) (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic              psel,
-    input  logic              penable,
-    input  logic              pwrite,
-    input  logic [AddrW-1:0]  paddr,
-    input  logic [31:0]       pwdata,
-    input  logic [3:0]        pstrb,
-    input  logic [2:0]        pprot,
-    output logic [31:0]       prdata,
-    output logic              pready,
-    output logic              pslverr,
-    output logic              irq,
-    tqm_csr_if.regs           csr,
-    tqm_snap_if.regs          snap
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        psel,
+    input  logic                        penable,
+    input  logic                        pwrite,
+    input  logic            [AddrW-1:0] paddr,
+    input  logic            [     31:0] pwdata,
+    input  logic            [      3:0] pstrb,
+    input  logic            [      2:0] pprot,
+    output logic            [     31:0] prdata,
+    output logic                        pready,
+    output logic                        pslverr,
+    output logic                        irq,
+           tqm_csr_if.regs              csr,
+           tqm_snap_if.regs             snap
 );
 
   // ---------------------------------------------------------------------------
@@ -50,17 +50,17 @@ module tqm_reg
 
   function automatic decode_t decode(input logic [AddrW-1:0] addr);
     decode_t d;
-    d          = '0;
-    d.area     = AreaNone;
-    d.ch       = addr[9:6];
-    d.offset   = addr[5:0];
-    d.word     = addr[5:2];
-    d.bank     = addr[7:6];
+    d        = '0;
+    d.area   = AreaNone;
+    d.ch     = addr[9:6];
+    d.offset = addr[5:0];
+    d.word   = addr[5:2];
+    d.bank   = addr[7:6];
     if (addr[1:0] != 2'b00) return d;
     casez (addr[11:8])
       4'b0000: begin
         if (addr[7:0] <= RegSnapStatus[7:0]) begin
-          d.area     = AreaGlobal;
+          d.area = AreaGlobal;
           d.readable = (addr[7:0] != RegIrqSet[7:0]);
           d.writable = (addr[7:0] != RegId[7:0]) && (addr[7:0] != RegBuild[7:0]) &&
                        (addr[7:0] != RegSnapStatus[7:0]);
@@ -122,25 +122,25 @@ module tqm_reg
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  cfg_t [NumCh-1:0]                                       cfg_shadow;
-  cfg_t [NumCh-1:0]                                       cfg_active;
-  logic [NumCh-1:0]                                       enable_q;
-  logic [NumCh-1:0]                                       restart_pending;
-  logic [NumCh-1:0]                                       restart_req;
-  logic signed [MfBanks-1:0][MfUnique-1:0][MfCoefW-1:0]   mf_coef;
-  logic [IrqW-1:0]                                        irq_status;
-  logic [IrqW-1:0]                                        irq_enable;
-  logic [15:0]                                            dis_count;
+  cfg_t        [  NumCh-1:0]                            cfg_shadow;
+  cfg_t        [  NumCh-1:0]                            cfg_active;
+  logic        [  NumCh-1:0]                            enable_q;
+  logic        [  NumCh-1:0]                            restart_pending;
+  logic        [  NumCh-1:0]                            restart_req;
+  logic signed [MfBanks-1:0][MfUnique-1:0][MfCoefW-1:0] mf_coef;
+  logic        [   IrqW-1:0]                            irq_status;
+  logic        [   IrqW-1:0]                            irq_enable;
+  logic        [       15:0]                            dis_count;
 
-  sup_state_e [NumCh-1:0]                                 st_state;
-  logic [NumCh-1:0]                                       st_saved_valid;
-  logic [NumCh-1:0]                                       st_jump_dir;
-  logic [NumCh-1:0][15:0]                                 st_mer;
-  logic [NumCh-1:0][31:0]                                 st_car_freq;
-  logic [NumCh-1:0][31:0]                                 st_tim_freq;
-  logic [NumCh-1:0][15:0]                                 st_power;
-  logic [NumCh-1:0][StickyW-1:0]                          sticky;
-  logic [NumCh-1:0][CntWords-1:0][15:0]                   counter;
+  sup_state_e  [  NumCh-1:0]                            st_state;
+  logic        [  NumCh-1:0]                            st_saved_valid;
+  logic        [  NumCh-1:0]                            st_jump_dir;
+  logic        [  NumCh-1:0][        15:0]              st_mer;
+  logic        [  NumCh-1:0][        31:0]              st_car_freq;
+  logic        [  NumCh-1:0][        31:0]              st_tim_freq;
+  logic        [  NumCh-1:0][        15:0]              st_power;
+  logic        [  NumCh-1:0][ StickyW-1:0]              sticky;
+  logic        [  NumCh-1:0][CntWords-1:0][       15:0] counter;
 
   assign wr_en = access && pwrite && !bad_q;
 
@@ -157,7 +157,7 @@ module tqm_reg
                (pwrite && pstrb != 4'hF) ||
                (pwrite && dec.area == AreaCfg && dec.word == 4'd0 &&
                 !mode_ok(pwdata[2:0], CrossEn)) ||
-               (pwrite && dec.area == AreaCfg && dec.word == 4'd1 && !step_ok(pwdata));
+          (pwrite && dec.area == AreaCfg && dec.word == 4'd1 && !step_ok(pwdata));
     end
   end
 
@@ -248,10 +248,10 @@ module tqm_reg
         st_state[ch]       <= csr.st_state;
         st_saved_valid[ch] <= csr.st_saved_valid;
         if (csr.ev_phase_jump) st_jump_dir[ch] <= csr.ev_phase_dir;
-        st_mer[ch]         <= csr.st_mer;
-        st_car_freq[ch]    <= csr.st_car_freq;
-        st_tim_freq[ch]    <= csr.st_tim_freq;
-        st_power[ch]       <= csr.st_power;
+        st_mer[ch]      <= csr.st_mer;
+        st_car_freq[ch] <= csr.st_car_freq;
+        st_tim_freq[ch] <= csr.st_tim_freq;
+        st_power[ch]    <= csr.st_power;
       end
     end
   end
@@ -260,27 +260,27 @@ module tqm_reg
   // Events, counters and sticky bits
   // ---------------------------------------------------------------------------
   logic [NumCh-1:0][CntWords-1:0] cnt_event;
-  logic [NumCh-1:0][StickyW-1:0]  sticky_event;
+  logic [NumCh-1:0][ StickyW-1:0] sticky_event;
   logic [NumCh-1:0]               st_hit;
   logic [NumCh-1:0]               ovf_hit;
   logic [NumCh-1:0]               drop_hit;
 
   always_comb begin
     for (int ch = 0; ch < NumCh; ch++) begin
-      st_hit[ch]   = csr.st_valid && csr.st_ch == ChW'(ch);
-      ovf_hit[ch]  = csr.ev_overflow && csr.ev_overflow_ch == ChW'(ch);
-      drop_hit[ch] = csr.ev_drop && csr.ev_drop_ch == ChW'(ch);
+      st_hit[ch]                       = csr.st_valid && csr.st_ch == ChW'(ch);
+      ovf_hit[ch]                      = csr.ev_overflow && csr.ev_overflow_ch == ChW'(ch);
+      drop_hit[ch]                     = csr.ev_drop && csr.ev_drop_ch == ChW'(ch);
 
-      cnt_event[ch]               = '0;
-      cnt_event[ch][CntDrops]     = drop_hit[ch];
-      cnt_event[ch][CntOverflows] = ovf_hit[ch];
-      cnt_event[ch][CntLockLoss]  = st_hit[ch] && csr.ev_lock_loss;
-      cnt_event[ch][CntWarm]      = st_hit[ch] && csr.ev_warm;
-      cnt_event[ch][CntCold]      = st_hit[ch] && csr.ev_cold;
-      cnt_event[ch][CntDiverge]   = st_hit[ch] && csr.ev_diverge;
-      cnt_event[ch][CntPhaseJump] = st_hit[ch] && csr.ev_phase_jump;
-      cnt_event[ch][CntImpulse]   = st_hit[ch] && csr.ev_impulse;
-      cnt_event[ch][CntLocks]     = st_hit[ch] && csr.ev_lock;
+      cnt_event[ch]                    = '0;
+      cnt_event[ch][CntDrops]          = drop_hit[ch];
+      cnt_event[ch][CntOverflows]      = ovf_hit[ch];
+      cnt_event[ch][CntLockLoss]       = st_hit[ch] && csr.ev_lock_loss;
+      cnt_event[ch][CntWarm]           = st_hit[ch] && csr.ev_warm;
+      cnt_event[ch][CntCold]           = st_hit[ch] && csr.ev_cold;
+      cnt_event[ch][CntDiverge]        = st_hit[ch] && csr.ev_diverge;
+      cnt_event[ch][CntPhaseJump]      = st_hit[ch] && csr.ev_phase_jump;
+      cnt_event[ch][CntImpulse]        = st_hit[ch] && csr.ev_impulse;
+      cnt_event[ch][CntLocks]          = st_hit[ch] && csr.ev_lock;
 
       sticky_event[ch]                 = '0;
       sticky_event[ch][StickyOverflow] = ovf_hit[ch];
@@ -400,9 +400,9 @@ module tqm_reg
   // ---------------------------------------------------------------------------
   // Read data, taken in the setup phase
   // ---------------------------------------------------------------------------
-  logic [31:0]                rd_value;
-  logic [15:0][MfCoefW-1:0]   mf_row;
-  logic [15:0][15:0]          cnt_row;
+  logic [31:0]              rd_value;
+  logic [15:0][MfCoefW-1:0] mf_row;
+  logic [15:0][       15:0] cnt_row;
 
   // Rows padded to 16 words so that no index passes the end of an array
   always_comb begin
@@ -417,21 +417,21 @@ module tqm_reg
     case (dec.area)
       AreaGlobal: begin
         case (paddr[7:0])
-          RegId[7:0]:         rd_value = IdValue;
-          RegBuild[7:0]:      rd_value = {16'd0, 8'(NumCh), 6'd0, SnapshotEn, CrossEn};
-          RegChEnable[7:0]:   rd_value = {16'd0, enable_q};
-          RegChRestart[7:0]:  rd_value = {16'd0, restart_pending};
-          RegIrqStatus[7:0]:  rd_value = {{(32 - IrqW) {1'b0}}, irq_status};
-          RegIrqEnable[7:0]:  rd_value = {{(32 - IrqW) {1'b0}}, irq_enable};
-          RegDisCount[7:0]:   rd_value = {16'd0, dis_count};
-          RegSnapCtrl[7:0]:   rd_value = SnapshotEn ? {28'd0, snap_ch_q} : '0;
+          RegId[7:0]:        rd_value = IdValue;
+          RegBuild[7:0]:     rd_value = {16'd0, 8'(NumCh), 6'd0, SnapshotEn, CrossEn};
+          RegChEnable[7:0]:  rd_value = {16'd0, enable_q};
+          RegChRestart[7:0]: rd_value = {16'd0, restart_pending};
+          RegIrqStatus[7:0]: rd_value = {{(32 - IrqW) {1'b0}}, irq_status};
+          RegIrqEnable[7:0]: rd_value = {{(32 - IrqW) {1'b0}}, irq_enable};
+          RegDisCount[7:0]:  rd_value = {16'd0, dis_count};
+          RegSnapCtrl[7:0]:  rd_value = SnapshotEn ? {28'd0, snap_ch_q} : '0;
           RegSnapStatus[7:0]: begin
             rd_value = SnapshotEn ? {18'd0, snap.count, 6'd0, snap_done_q, snap.busy} : '0;
           end
-          default:            rd_value = '0;
+          default:           rd_value = '0;
         endcase
       end
-      AreaMf: rd_value = {16'd0, mf_row[dec.word]};
+      AreaMf:  rd_value = {16'd0, mf_row[dec.word]};
       AreaCfg: rd_value = cfg_read(cfg_shadow[dec.ch], dec.word);
       AreaStat: begin
         case (dec.offset)
@@ -454,7 +454,7 @@ module tqm_reg
           StatSticky:  rd_value = {{(32 - StickyW) {1'b0}}, sticky[dec.ch]};
           default: begin
             if (dec.offset >= StatDrops) begin
-              rd_value = {16'd0, cnt_row[4'((dec.offset - StatDrops) >> 2)]};
+              rd_value = {16'd0, cnt_row[4'((dec.offset-StatDrops)>>2)]};
             end
           end
         endcase
@@ -473,7 +473,7 @@ module tqm_reg
   assign pslverr = access && bad_q;
 
   // Snapshot words come straight from the buffer's read register
-  assign prdata = snap_sel_q ? snap.rd_data : prdata_q;
+  assign prdata  = snap_sel_q ? snap.rd_data : prdata_q;
 
   // Protection attributes are accepted and not checked
   logic unused_prot;

@@ -5,8 +5,10 @@
 package tqm_reg_pkg;
   import tqm_pkg::*;
 
+  // verilog_format: off
   localparam int unsigned CfgWords = 12;
   localparam int unsigned CntWords = 9;
+  // verilog_format: on
 
   // Counter index within a channel, counters start at StatDrops
   typedef enum logic [3:0] {
@@ -22,16 +24,19 @@ package tqm_reg_pkg;
   } cnt_e;
 
   // Sticky bits of a channel
+  // verilog_format: off
   localparam int unsigned StickyOverflow = 0;
   localparam int unsigned StickyDrop     = 1;
   localparam int unsigned StickySaturate = 2;
   localparam int unsigned StickyLockLoss = 3;
   localparam int unsigned StickyImpulse  = 4;
   localparam int unsigned StickyW        = 5;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Reset configuration of a channel
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   localparam logic [31:0] RstMode       = 32'h0000_0404;
   localparam logic [31:0] RstTimStep    = 32'h0200_0000;
   localparam logic [31:0] RstRateRatio  = 32'h0000_4000;
@@ -44,6 +49,7 @@ package tqm_reg_pkg;
   localparam logic [31:0] RstSweepRange = 32'h0000_0000;
   localparam logic [31:0] RstSweepDwell = 32'h0000_0000;
   localparam logic [31:0] RstFreeze     = 32'h0030_4003;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Word packing
@@ -110,8 +116,8 @@ package tqm_reg_pkg;
         next.mode.mf_bank  = data[5:4];
         next.mode.main_tap = data[11:8];
       end
-      4'd1: next.tim_step = data;
-      4'd2: next.rate_ratio = data[15:0];
+      4'd1:    next.tim_step = data;
+      4'd2:    next.rate_ratio = data[15:0];
       4'd3: begin
         next.tim_gain.kp_shift      = data[4:0];
         next.tim_gain.ki_shift      = data[12:8];
@@ -139,12 +145,12 @@ package tqm_reg_pkg;
         next.lock.acq_err  = data[15:0];
         next.lock.loss_err = data[31:16];
       end
-      4'd8: next.lock.track_timeout = data[15:0];
+      4'd8:    next.lock.track_timeout = data[15:0];
       4'd9: begin
         next.sweep.range = data[15:0];
         next.sweep.step  = data[31:16];
       end
-      4'd10: next.sweep.dwell = data[15:0];
+      4'd10:   next.sweep.dwell = data[15:0];
       4'd11: begin
         next.freeze.imp_shift = data[3:0];
         next.freeze.max_len   = data[15:4];
@@ -181,8 +187,10 @@ package tqm_reg_pkg;
   endfunction
 
   // Timing steps outside 1.25 to 10 samples per half symbol are refused
+  // verilog_format: off
   localparam logic [31:0] TimStepMin = 32'h0140_0000;
   localparam logic [31:0] TimStepMax = 32'h0A00_0000;
+  // verilog_format: on
 
   function automatic logic step_ok(input logic [31:0] data);
     return data >= TimStepMin && data <= TimStepMax;

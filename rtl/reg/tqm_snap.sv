@@ -17,9 +17,11 @@ module tqm_snap
     tqm_snap_if.snap ctl
 );
 
+  // verilog_format: off
   localparam int unsigned Taps   = FfeTaps + DfeTaps;
   localparam int unsigned Words  = Taps + Symbols;
   localparam int unsigned CountW = 6;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Channel of the slot at the coefficient write
@@ -40,13 +42,13 @@ module tqm_snap
     SnapSymbols
   } snap_state_e;
 
-  snap_state_e         state_q;
-  logic [ChW-1:0]      target_q;
-  logic [CountW-1:0]   count_q;
-  logic                done_q;
-  logic                take_taps;
-  logic                take_symbol;
-  coef_row_t           row;
+  snap_state_e              state_q;
+  logic        [   ChW-1:0] target_q;
+  logic        [CountW-1:0] count_q;
+  logic                     done_q;
+  logic                     take_taps;
+  logic                     take_symbol;
+  coef_row_t                row;
 
   assign row         = coef_row_t'(coef_row);
   assign take_taps   = state_q == SnapTaps && coef_valid && ch_q[TCoefWr-1] == target_q;

@@ -29,6 +29,7 @@ def render(values):
         "",
         "package tqm_mer_log_rom_pkg;",
         "",
+        "  // verilog_format: off",
         f"  localparam int unsigned MerLogBits  = {INDEX_BITS};",
         f"  localparam int unsigned MerLogW     = {ENTRY_BITS};",
         "  localparam int unsigned MerLogDepth = 1 << MerLogBits;",
@@ -41,7 +42,7 @@ def render(values):
         chunk = ", ".join(entries[start:start + 8])
         tail = "," if start + 8 < len(entries) else ""
         lines.append(f"      {chunk}{tail}")
-    lines += ["  };", "", "endpackage", ""]
+    lines += ["  };", "  // verilog_format: on", "", "endpackage", ""]
     return "\n".join(lines)
 
 

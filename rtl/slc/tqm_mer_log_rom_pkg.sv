@@ -4,6 +4,7 @@
 
 package tqm_mer_log_rom_pkg;
 
+  // verilog_format: off
   localparam int unsigned MerLogBits  = 6;
   localparam int unsigned MerLogW     = 10;
   localparam int unsigned MerLogDepth = 1 << MerLogBits;
@@ -19,5 +20,6 @@ package tqm_mer_log_rom_pkg;
       10'd241, 10'd227, 10'd213, 10'd198, 10'd184, 10'd169, 10'd154, 10'd139,
       10'd123, 10'd108, 10'd92, 10'd76, 10'd59, 10'd43, 10'd26, 10'd9
   };
+  // verilog_format: on
 
 endpackage

@@ -10,11 +10,13 @@ module tqm_slc_tb;
   // ---------------------------------------------------------------------------
   // Run lengths and limits
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   localparam int GridStep   = 128;
   localparam int RandSlots  = 60000;  // after every channel has swept its grid
   localparam int Builds     = 2;      // 0: CrossEn = 1, 1: CrossEn = 0
   localparam int Ring       = 64;
   localparam real MerTol    = 0.04 * 256.0;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Clock, reset and interfaces
@@ -27,9 +29,9 @@ module tqm_slc_tb;
   tqm_slot_if slot ();
   tqm_gate_if gate ();
   tqm_cplx_if y ();
-  tqm_slc_if  res   [Builds] ();
-  tqm_met_if  met   [Builds] ();
-  tqm_seg_if #(.Width(SlcCtxW)) seg [Builds] ();
+  tqm_slc_if res[Builds] ();
+  tqm_met_if met[Builds] ();
+  tqm_seg_if #(.Width(SlcCtxW)) seg[Builds] ();
 
   tqm_slc #(
       .CrossEn(1'b1)
@@ -65,10 +67,10 @@ module tqm_slc_tb;
     int q;
   } point_t;
 
-  point_t points[Builds][8][$];
-  int     levels[8] = '{4, 6, 8, 12, 16, 16, 16, 16};
-  int     energy[8] = '{10, 20, 42, 82, 170, 170, 170, 170};
-  int     shifts[8] = '{3, 4, 4, 5, 5, 5, 5, 5};
+  point_t points[Builds]                                         [8][$];
+  int     levels[     8] = '{4, 6, 8, 12, 16, 16, 16, 16};
+  int     energy[     8] = '{10, 20, 42, 82, 170, 170, 170, 170};
+  int     shifts[     8] = '{3, 4, 4, 5, 5, 5, 5, 5};
 
   function automatic bit removed(int build, int code, int a_i, int a_q);
     if (build != 0) return 1'b0;
@@ -131,7 +133,7 @@ module tqm_slc_tb;
   initial begin
     for (int ch = 0; ch < 16; ch++) begin
       int span;
-      int axis[$];
+      int axis [$];
       axis.delete();
       span = (levels[code_of(ch)] + 2) * 512;
       for (int v = -span; v <= span; v += GridStep) axis.push_back(v);
@@ -163,15 +165,15 @@ module tqm_slc_tb;
   // Slot records and reference state
   // ---------------------------------------------------------------------------
   typedef struct {
-    bit      live;
-    int      ch;
-    int      code;
-    bit      init;
-    bit      freeze;
-    int      y_i;
-    int      y_q;
-    point_t  near0;
-    point_t  near1;
+    bit     live;
+    int     ch;
+    int     code;
+    bit     init;
+    bit     freeze;
+    int     y_i;
+    int     y_q;
+    point_t near0;
+    point_t near1;
   } rec_t;
 
   typedef struct {
@@ -181,19 +183,19 @@ module tqm_slc_tb;
     int     mer;
   } model_t;
 
-  rec_t                        recs          [Ring];
-  logic   [SlcCtxW-1:0]        store         [Builds][16];
-  model_t                      model         [Builds][16];
-  bit                          started       [16];
-  int                          noise         [16];
-  longint                      cyc;
-  int                          issued;
-  int                          rand_issued;
-  int                          next_ch;
-  int                          errors;
-  int                          windows;
-  int                          ties;
-  bit                          grid_done;
+  rec_t                 recs        [  Ring];
+  logic   [SlcCtxW-1:0] store       [Builds] [16];
+  model_t               model       [Builds] [16];
+  bit                   started     [    16];
+  int                   noise       [    16];
+  longint               cyc;
+  int                   issued;
+  int                   rand_issued;
+  int                   next_ch;
+  int                   errors;
+  int                   windows;
+  int                   ties;
+  bit                   grid_done;
 
   function automatic bit all_swept();
     foreach (grid_pass[ch]) if (grid_pass[ch] == 0) return 1'b0;
@@ -231,10 +233,11 @@ module tqm_slc_tb;
         || int'(signed'(got.soft_i)) != soft_i || int'(signed'(got.soft_q)) != soft_q
         || int'(got.err.i) != err_i || int'(got.err.q) != err_q) begin
       errors++;
-      $error("build %0d code %0d y (%0d, %0d): dec (%0d, %0d) level (%0d, %0d) soft (%0d, %0d) err (%0d, %0d), expected (%0d, %0d) (%0d, %0d) (%0d, %0d) (%0d, %0d)",
-             build, r.code, r.y_i, r.y_q, got.dec.i, got.dec.q, got.level_i, got.level_q,
-             signed'(got.soft_i), signed'(got.soft_q), got.err.i, got.err.q, p.i, p.q, level_i,
-             level_q, soft_i, soft_q, err_i, err_q);
+      $error(
+          "build %0d code %0d y (%0d, %0d): dec (%0d, %0d) level (%0d, %0d) soft (%0d, %0d) err (%0d, %0d), expected (%0d, %0d) (%0d, %0d) (%0d, %0d) (%0d, %0d)",
+          build, r.code, r.y_i, r.y_q, got.dec.i, got.dec.q, got.level_i, got.level_q,
+          signed'(got.soft_i), signed'(got.soft_q), got.err.i, got.err.q, p.i, p.q, level_i,
+          level_q, soft_i, soft_q, err_i, err_q);
     end
   endfunction
 
@@ -249,9 +252,9 @@ module tqm_slc_tb;
     int     expect_mer;
     m = model[build][r.ch];
     if (r.init) m = '{sum: 0, count: 0, eshort: (1 << 27) - 1, mer: 0};
-    p  = (build == 0) ? r.near0 : r.near1;
-    e2 = longint'(clamp(r.y_i - 512 * p.i, -32768, 32767)) ** 2
-        + longint'(clamp(r.y_q - 512 * p.q, -32768, 32767)) ** 2;
+    p = (build == 0) ? r.near0 : r.near1;
+    e2 = longint'(clamp(r.y_i - 512 * p.i, -32768, 32767)) ** 2 +
+        longint'(clamp(r.y_q - 512 * p.q, -32768, 32767)) ** 2;
     if (e2 > (1 << 22) - 1) e2 = (1 << 22) - 1;
     close = (m.count == 1024);
     if (close) begin
@@ -291,11 +294,11 @@ module tqm_slc_tb;
   function automatic rec_t new_slot(int ch);
     rec_t r;
     int   span;
-    r.live   = 1'b1;
-    r.ch     = ch;
-    r.code   = code_of(ch);
-    r.init   = !started[ch] || ($urandom_range(0, 1999) == 0);
-    r.freeze = ($urandom_range(0, 9) == 0);
+    r.live      = 1'b1;
+    r.ch        = ch;
+    r.code      = code_of(ch);
+    r.init      = !started[ch] || ($urandom_range(0, 1999) == 0);
+    r.freeze    = ($urandom_range(0, 9) == 0);
     started[ch] = 1'b1;
     if (!grid_done) begin
       r.y_i = grid_i[ch][grid_at[ch]];
@@ -308,7 +311,7 @@ module tqm_slc_tb;
     end else begin
       point_t p;
       if ($urandom_range(0, 999) == 0) noise[ch] = 1 << $urandom_range(0, 11);
-      p     = points[0][r.code][$urandom_range(0, points[0][r.code].size() - 1)];
+      p     = points[0][r.code][$urandom_range(0, points[0][r.code].size()-1)];
       span  = noise[ch];
       r.y_i = clamp(512 * p.i + $signed($urandom_range(0, 2 * span)) - span, -32768, 32767);
       r.y_q = clamp(512 * p.q + $signed($urandom_range(0, 2 * span)) - span, -32768, 32767);
@@ -339,13 +342,13 @@ module tqm_slc_tb;
     if (!rst_n) begin
       cyc <= 0;
     end else begin
-      rec_t r;
+      rec_t   r;
       longint now;
 
       // outputs of the cycle that ends here
       for (int build = 0; build < Builds; build++) begin
         slc_res_t got;
-        r = rec_at(cyc - TSlc);
+        r   = rec_at(cyc - TSlc);
         got = (build == 0) ? res[0].res : res[1].res;
         if (((build == 0) ? res[0].valid : res[1].valid) !== r.live) begin
           errors++;
@@ -401,7 +404,7 @@ module tqm_slc_tb;
       end
 
       r = rec_at(now - TY);
-      y.valid  <= r.live;
+      y.valid <= r.live;
       y.data.i <= r.live ? 16'(r.y_i) : 'x;
       y.data.q <= r.live ? 16'(r.y_q) : 'x;
 
@@ -413,20 +416,20 @@ module tqm_slc_tb;
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
-    rst_n      = 1'b0;
-    issued     = 0;
+    rst_n       = 1'b0;
+    issued      = 0;
     rand_issued = 0;
-    next_ch    = 0;
-    errors     = 0;
-    windows    = 0;
-    ties       = 0;
-    grid_done  = 1'b0;
+    next_ch     = 0;
+    errors      = 0;
+    windows     = 0;
+    ties        = 0;
+    grid_done   = 1'b0;
     foreach (started[ch]) started[ch] = 1'b0;
     foreach (noise[ch]) noise[ch] = 64;
     foreach (recs[k]) recs[k].live = 1'b0;
-    slot.valid     = 1'b0;
-    gate.valid     = 1'b0;
-    y.valid        = 1'b0;
+    slot.valid      = 1'b0;
+    gate.valid      = 1'b0;
+    y.valid         = 1'b0;
     seg[0].rd_valid = 1'b0;
     seg[1].rd_valid = 1'b0;
     repeat (5) @(posedge clk);
@@ -446,8 +449,8 @@ module tqm_slc_tb;
       errors++;
       $error("only %0d MER windows closed", windows);
     end
-    $display("%0d slots, %0d MER windows, %0d diagonal points, %0d errors", issued, windows,
-             ties, errors);
+    $display("%0d slots, %0d MER windows, %0d diagonal points, %0d errors", issued, windows, ties,
+             errors);
     if (errors == 0) $display("PASS");
     $finish;
   end
