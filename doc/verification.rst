@@ -137,6 +137,10 @@ the channel index, so adding a channel never changes the others.
    * - ``fm_pp_hz``
      - residual FM, peak to peak
      - 0
+   * - ``fm_phase_deg``
+     - phase of the FM frequency deviation when symbol 0 passes, 0 for a
+       rising zero crossing (the steepest slope)
+     - random
    * - ``impulses``
      - [start symbol, length µs, level dB above the signal]
      - none

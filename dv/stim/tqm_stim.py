@@ -53,8 +53,8 @@ ECHO_PRESETS = {
 
 CHANNEL_KEYS = {
     "index", "qam", "rs_hz", "ppm", "fs_hz", "present_hz", "nsym", "rolloff", "esn0_db",
-    "carrier_hz", "level_dbfs", "echo_preset", "echoes", "hum", "fm_pp_hz", "impulses",
-    "dropouts", "phase_jumps", "level_steps",
+    "carrier_hz", "level_dbfs", "echo_preset", "echoes", "hum", "fm_pp_hz", "fm_phase_deg",
+    "impulses", "dropouts", "phase_jumps", "level_steps",
 }
 
 
@@ -313,8 +313,11 @@ def make_channel(config, rng, table, offsets):
     phase = rng.uniform(0.0, 2.0 * np.pi) + 2.0 * np.pi * config["carrier_hz"] * t
     if config["fm_pp_hz"]:
         deviation = 0.5 * config["fm_pp_hz"]
-        phase -= (deviation / FM_HZ) * np.cos(2.0 * np.pi * FM_HZ * t
-                                              + rng.uniform(0.0, 2.0 * np.pi))
+        fm_phase = rng.uniform(0.0, 2.0 * np.pi)
+        # The draw is kept when the phase is given, so that later draws do not move.
+        if "fm_phase_deg" in config:
+            fm_phase = np.deg2rad(config["fm_phase_deg"]) - 2.0 * np.pi * FM_HZ * delay / fos
+        phase -= (deviation / FM_HZ) * np.cos(2.0 * np.pi * FM_HZ * t + fm_phase)
     for at, step in phase_steps:
         phase[at:] += step
     x *= np.exp(1j * phase)
