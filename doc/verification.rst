@@ -946,7 +946,19 @@ Option                     Check on every channel of the run
 ``--mu-shift N``           all three equalizer step shifts set to N, to force a
                            coefficient blow-up
 ``--no-save``              SAVE_MER set to 0xFFFF, so that no save is made
+``--diverge-from STATE``   at least one divergence decided in STATE, from the
+                           trace below
+``--cold-from STATE``      at least one change from STATE to COLD without a
+                           divergence, from the same trace
 =========================  ====================================================
+
+With either of the last two options the harness reads DIVERGE and then STATE
+of every channel of the run in rounds of at most 32 cycles, which is less
+than the 56-cycle issue spacing, so every state that lasts one symbol is
+seen. A visit to COLD counts as a divergence when DIVERGE rose between the
+last read of the state before it and the first read of the state after it.
+Every COLD must be followed by ACQUIRE, and the trace is printed with the
+number of beats received at each change.
 
 A channel's symbol rate reaches the design only through Fs/Rs and its loop
 settings, so the 1 MBd channels are generated at Fs/Rs of 2.86 and presented

@@ -69,6 +69,8 @@ struct Options {
     bool erasures = false;               // ERASURE over every 20 dB burst
     long jump_window = 0;                // PHASE_JUMP after a listed jump
     std::vector<std::string> counts;     // counter bounds such as COLD:1: or WARM::0
+    int diverge_from = -1;               // state that a divergence must leave, -1 for no check
+    int cold_from = -1;                  // state that must lead to COLD without a divergence
     std::vector<std::pair<int, int>> mer_pairs;   // channel against its reference
     double max_mer_cost = 1.0;
 };
@@ -85,8 +87,21 @@ static void usage()
             "           [--lock-within N] [--lock-bound C=N] [--never-lock] [--stay-locked]\n"
             "           [--loss-within N --relock-within N] [--erasures] [--phase-jumps WINDOW]\n"
             "           [--count NAME:MIN:MAX] [--mer-pair C=R --max-mer-cost DB]\n"
+            "           [--diverge-from STATE] [--cold-from STATE]\n"
             "           [--scenario NAME]\n"
             "           [+verilator+...]\n");
+}
+
+static const char *const kStateNames[8] = {"OFF", "ACQUIRE", "TRACK", "LOCKED", "WARM", "COLD", "S6", "S7"};
+constexpr int kStateAcquire = 1;
+constexpr int kStateCold = 5;
+
+static int state_code(const std::string &name)
+{
+    for (int code = 0; code < 6; ++code)
+        if (name == kStateNames[code])
+            return code;
+    throw std::runtime_error("unknown sequencer state " + name);
 }
 
 static Options parse(int argc, char **argv)
@@ -130,6 +145,8 @@ static Options parse(int argc, char **argv)
         else if (arg == "--erasures")     options.erasures = true;
         else if (arg == "--phase-jumps")  options.jump_window = std::stol(argv[++k]);
         else if (arg == "--count")        options.counts.push_back(argv[++k]);
+        else if (arg == "--diverge-from") options.diverge_from = state_code(argv[++k]);
+        else if (arg == "--cold-from")    options.cold_from = state_code(argv[++k]);
         else if (arg == "--max-mer-cost") options.max_mer_cost = std::stod(argv[++k]);
         else if (arg == "--lock-bound" || arg == "--mer-pair") {
             const std::string value = argv[++k];
@@ -214,6 +231,8 @@ private:
     bool final_checks();
     void report_measurements();
     void read_jump_directions();
+    void poll_states();
+    bool judge_states(int stim_index, int c);
     bool judge_targets();
     bool target_missed(const std::string &what);
     bool fail(int channel, const std::string &what);
@@ -253,6 +272,19 @@ private:
     std::vector<JumpReport> jumps_;
     size_t jumps_read_ = 0;
     std::map<std::string, uint32_t> counters_[16];   // RC counters as read at the end
+
+    // STATE as polled, one entry per run of equal reads, with the beats
+    // received before its first read and the DIVERGE counter read just ahead
+    // of the first and the last read of the run
+    struct StateRun {
+        int state;
+        size_t beat;
+        uint32_t diverge_first;
+        uint32_t diverge_last;
+    };
+    std::vector<StateRun> states_[16];
+    uint64_t last_poll_ = 0;
+    uint64_t longest_poll_gap_ = 0;
 };
 
 bool Run::fail(int channel, const std::string &what)
@@ -583,6 +615,8 @@ bool Run::phase(int rotate, bool with_reset)
 
         if (options_.probe >= 0 && !probed_ && bench_.now() % 64 == 0)
             probe_status();
+        if (options_.diverge_from >= 0 || options_.cold_from >= 0)
+            poll_states();
         read_jump_directions();
         if (clears_ < options_.drop_clears && clear_interval_ && bench_.now() >= next_clear_) {
             next_clear_ += clear_interval_;
@@ -760,6 +794,88 @@ void Run::read_jump_directions()
     }
 }
 
+// -----------------------------------------------------------------------------
+// Sequencer state trace
+// -----------------------------------------------------------------------------
+// STATE and DIVERGE of every channel are read back to back in each round. A
+// round must take less than 32 cycles, against at least 56 cycles between two
+// issues of a channel, so that every state that lasts one symbol is seen.
+// DIVERGE is read first, so the last count of a run precedes the state change
+// that ends it.
+void Run::poll_states()
+{
+    if (last_poll_)
+        longest_poll_gap_ = std::max(longest_poll_gap_, bench_.now() - last_poll_);
+    last_poll_ = bench_.now();
+    for (const ChannelConfig &config : configs_) {
+        const int c = config.channel;
+        const uint32_t diverge = bench_.apb_read(status_addr(c, ST_DIVERGE)) & 0xFFFF;
+        const int state = (int)(bench_.apb_read(status_addr(c, ST_STATE)) & 7);
+        std::vector<StateRun> &runs = states_[c];
+        if (runs.empty() || runs.back().state != state)
+            runs.push_back({state, scoreboard_.channel(c).beats.size(), diverge, diverge});
+        else
+            runs.back().diverge_last = diverge;
+    }
+}
+
+// A visit to COLD counts as a divergence when DIVERGE rose between the last
+// read of the state before it and the first read of the state after it.
+bool Run::judge_states(int stim_index, int c)
+{
+    const std::vector<StateRun> &runs = states_[c];
+    bool ok = true;
+    char text[300];
+    std::string trace;
+    long diverged = 0, timed_out = 0;
+    for (size_t k = 0; k < runs.size(); ++k) {
+        const StateRun &run = runs[k];
+        bool divergence = false;
+        if (run.state == kStateCold && k > 0) {
+            const uint32_t after = k + 1 < runs.size() ? runs[k + 1].diverge_first : run.diverge_last;
+            divergence = after > runs[k - 1].diverge_last;
+            const int from = runs[k - 1].state;
+            if (divergence && from == options_.diverge_from)
+                ++diverged;
+            if (!divergence && from == options_.cold_from)
+                ++timed_out;
+            if (k + 1 < runs.size() && runs[k + 1].state != kStateAcquire) {
+                snprintf(text, sizeof text, "states channel %d: COLD followed by %s", stim_index,
+                         kStateNames[runs[k + 1].state]);
+                ok = target_missed(text);
+            }
+        }
+        if (k < 12 || k + 4 >= runs.size())
+            trace += std::string(" ") + kStateNames[run.state] + "@" + std::to_string(run.beat) +
+                     (divergence ? "(diverge)" : "");
+        else if (k == 12)
+            trace += " ...";
+    }
+    printf("states channel %d at beats received (%zu changes, polls at most %llu cycles apart):%s\n", stim_index,
+           runs.size(), (unsigned long long)longest_poll_gap_, trace.c_str());
+
+    if (longest_poll_gap_ >= 32) {
+        snprintf(text, sizeof text, "states channel %d: polls %llu cycles apart, a state of one symbol can "
+                 "be missed", stim_index, (unsigned long long)longest_poll_gap_);
+        ok = target_missed(text);
+    }
+    if (options_.diverge_from >= 0) {
+        snprintf(text, sizeof text, "divergence channel %d: %ld from %s", stim_index, diverged,
+                 kStateNames[options_.diverge_from]);
+        printf("%s\n", text);
+        if (!diverged)
+            ok = target_missed(text);
+    }
+    if (options_.cold_from >= 0) {
+        snprintf(text, sizeof text, "COLD without divergence channel %d: %ld from %s", stim_index, timed_out,
+                 kStateNames[options_.cold_from]);
+        printf("%s\n", text);
+        if (!timed_out)
+            ok = target_missed(text);
+    }
+    return ok;
+}
+
 bool Run::target_missed(const std::string &what)
 {
     printf("TARGET MISSED test %s: %s\n", options_.test.c_str(), what.c_str());
@@ -897,6 +1013,9 @@ bool Run::judge_targets()
             if (detected < (long)channel.phase_jumps.size() || locked == 0)
                 ok = target_missed(text);
         }
+
+        if ((options_.diverge_from >= 0 || options_.cold_from >= 0) && !judge_states(channel.index, c))
+            ok = false;
 
         // Counter bounds NAME:MIN:MAX, either bound may be left empty
         for (const std::string &rule : options_.counts) {
