@@ -1021,6 +1021,31 @@ false_lock         long   ``false_lock``, the same with the sweep on, LOCKED
                           within 400,000 symbols after at least one COLD
 diverge_ci         ci     ``diverge``, every step shift 0, DIVERGE and COLD
                           counted
+fm_impulse7_ci     known  ``fm_impulse`` at 7 MBd, 256- and 64-QAM, a 40 us
+                          burst at 20 dB at the steepest point of 100 kHz
+                          peak-to-peak FM, channel stays LOCKED, ERASURE
+                          over the burst. Both channels leave LOCKED after
+                          the freeze. Without FM, or with the burst at the
+                          FM peak, the model keeps 256-QAM LOCKED and 64-QAM
+                          still leaves LOCKED.
+fm_impulse1_ci     known  the same at 1 MBd with a 5 us burst. Neither
+                          channel leaves ACQUIRE under the FM.
+diverge_acq_ci     ci     ``diverge`` over 1,050 symbols, every step shift
+                          0, divergence from ACQUIRE
+diverge_track_ci   ci     ``diverge`` over 3,850 symbols, FFE step shift 0,
+                          divergence from TRACK, never LOCKED
+diverge_lock_ci    ci     64-QAM channel of ``diverge``, FFE step shift 0,
+                          lock MER of 10 dB and LOSS_ERR at 0xFFFF, so
+                          that the first window of TRACK locks and only
+                          divergence leaves LOCKED, divergence from LOCKED
+diverge_warm_ci    ci     ``diverge_warm``, 256-QAM at 1 and 7 MBd, 10 us
+                          dropout once locked after which the signal returns
+                          8 dB stronger, AGC shift 12 and impulse detection
+                          off (IMP_SHIFT 15), divergence of the CMA cost
+                          from WARM while the restored coefficients are held
+timeout_cold_ci    ci     ``diverge`` over 3,850 symbols, TRACK_TIMEOUT 2
+                          (512 symbols), TRACK to COLD without divergence,
+                          never LOCKED
 =================  =====  ==================================================
 
 The MER figures, the lock times, the detection and false-alarm rates and the
