@@ -1025,9 +1025,8 @@ fm_impulse7_ci     known  ``fm_impulse`` at 7 MBd, 256- and 64-QAM, a 40 us
                           burst at 20 dB at the steepest point of 100 kHz
                           peak-to-peak FM, channel stays LOCKED, ERASURE
                           over the burst. Both channels leave LOCKED after
-                          the freeze. Without FM, or with the burst at the
-                          FM peak, the model keeps 256-QAM LOCKED and 64-QAM
-                          still leaves LOCKED.
+                          the freeze ends, as after the bursts of
+                          ``impulse_ci``.
 fm_impulse1_ci     known  the same at 1 MBd with a 5 us burst. Neither
                           channel leaves ACQUIRE under the FM.
 diverge_acq_ci     ci     ``diverge`` over 1,050 symbols, every step shift
