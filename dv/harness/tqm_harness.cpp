@@ -827,7 +827,7 @@ bool Run::judge_states(int stim_index, int c)
     bool ok = true;
     char text[300];
     std::string trace;
-    long diverged = 0, timed_out = 0;
+    long diverged = 0, plain_cold = 0;
     for (size_t k = 0; k < runs.size(); ++k) {
         const StateRun &run = runs[k];
         bool divergence = false;
@@ -838,7 +838,7 @@ bool Run::judge_states(int stim_index, int c)
             if (divergence && from == options_.diverge_from)
                 ++diverged;
             if (!divergence && from == options_.cold_from)
-                ++timed_out;
+                ++plain_cold;
             if (k + 1 < runs.size() && runs[k + 1].state != kStateAcquire) {
                 snprintf(text, sizeof text, "states channel %d: COLD followed by %s", stim_index,
                          kStateNames[runs[k + 1].state]);
@@ -867,10 +867,10 @@ bool Run::judge_states(int stim_index, int c)
             ok = target_missed(text);
     }
     if (options_.cold_from >= 0) {
-        snprintf(text, sizeof text, "COLD without divergence channel %d: %ld from %s", stim_index, timed_out,
+        snprintf(text, sizeof text, "COLD without divergence channel %d: %ld from %s", stim_index, plain_cold,
                  kStateNames[options_.cold_from]);
         printf("%s\n", text);
-        if (!timed_out)
+        if (!plain_cold)
             ok = target_missed(text);
     }
     return ok;
