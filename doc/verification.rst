@@ -137,6 +137,10 @@ the channel index, so adding a channel never changes the others.
    * - ``fm_pp_hz``
      - residual FM, peak to peak
      - 0
+   * - ``fm_phase_deg``
+     - phase of the FM frequency deviation when symbol 0 passes, 0 for a
+       rising zero crossing (the steepest slope)
+     - random
    * - ``impulses``
      - [start symbol, length µs, level dB above the signal]
      - none
@@ -942,7 +946,19 @@ Option                     Check on every channel of the run
 ``--mu-shift N``           all three equalizer step shifts set to N, to force a
                            coefficient blow-up
 ``--no-save``              SAVE_MER set to 0xFFFF, so that no save is made
+``--diverge-from STATE``   at least one divergence decided in STATE, from the
+                           trace below
+``--cold-from STATE``      at least one change from STATE to COLD without a
+                           divergence, from the same trace
 =========================  ====================================================
+
+With either of the last two options the harness reads DIVERGE and then STATE
+of every channel of the run in rounds of at most 32 cycles, which is less
+than the 56-cycle issue spacing, so every state that lasts one symbol is
+seen. A visit to COLD counts as a divergence when DIVERGE rose between the
+last read of the state before it and the first read of the state after it.
+Every COLD must be followed by ACQUIRE, and the trace is printed with the
+number of beats received at each change.
 
 A channel's symbol rate reaches the design only through Fs/Rs and its loop
 settings, so the 1 MBd channels are generated at Fs/Rs of 2.86 and presented
@@ -1005,6 +1021,30 @@ false_lock         long   ``false_lock``, the same with the sweep on, LOCKED
                           within 400,000 symbols after at least one COLD
 diverge_ci         ci     ``diverge``, every step shift 0, DIVERGE and COLD
                           counted
+fm_impulse7_ci     known  ``fm_impulse`` at 7 MBd, 256- and 64-QAM, a 40 us
+                          burst at 20 dB at the steepest point of 100 kHz
+                          peak-to-peak FM, channel stays LOCKED, ERASURE
+                          over the burst. Both channels leave LOCKED after
+                          the freeze ends, as after the bursts of
+                          ``impulse_ci``.
+fm_impulse1_ci     known  the same at 1 MBd with a 5 us burst. Neither
+                          channel leaves ACQUIRE under the FM.
+diverge_acq_ci     ci     ``diverge`` over 1,050 symbols, every step shift
+                          0, divergence from ACQUIRE
+diverge_track_ci   ci     ``diverge`` over 3,850 symbols, FFE step shift 0,
+                          divergence from TRACK, never LOCKED
+diverge_lock_ci    ci     64-QAM channel of ``diverge``, FFE step shift 0,
+                          lock MER of 10 dB and LOSS_ERR at 0xFFFF, so
+                          that the first window of TRACK locks and only
+                          divergence leaves LOCKED, divergence from LOCKED
+diverge_warm_ci    ci     ``diverge_warm``, 256-QAM at 1 and 7 MBd, 10 us
+                          dropout once locked after which the signal returns
+                          8 dB stronger, AGC shift 12 and impulse detection
+                          off (IMP_SHIFT 15), divergence of the CMA cost
+                          from WARM while the restored coefficients are held
+timeout_cold_ci    ci     ``diverge`` over 3,850 symbols, TRACK_TIMEOUT 2
+                          (512 symbols), TRACK to COLD without divergence,
+                          never LOCKED
 =================  =====  ==================================================
 
 The MER figures, the lock times, the detection and false-alarm rates and the
