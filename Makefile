@@ -49,7 +49,7 @@ SDC           := syn/$(TOP).sdc
 SYNTH_DIR     := build/synth
 SYNTH_THREADS ?= 8
 
-.PHONY: ci lint lint-verible test test-units test-top elab formal synth synth-area mutants
+.PHONY: ci lint lint-verible lint-doc test test-units test-top elab formal synth synth-area mutants
 
 # -----------------------------------------------------------------------------
 # CI
@@ -69,7 +69,7 @@ ci:
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
-lint: $(BUILDS:%=lint-%) lint-verible
+lint: $(BUILDS:%=lint-%) lint-verible lint-doc
 
 # Every file parses, and every file outside the keep list is in Verible's layout
 SV_FILES     := $(sort $(wildcard rtl/*/*.sv dv/*/*.sv dv/*/*/*.sv))
@@ -80,6 +80,10 @@ lint-verible:
 	@status=0; for file in $(filter-out $(VERIBLE_KEEP),$(SV_FILES)); do \
 	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "not in Verible layout: $$file"; status=1; }; \
 	done; exit $$status
+
+# Every document parses without a warning
+lint-doc:
+	python3 dv/lint/check_docs.py $(wildcard doc/*.rst doc/*/*.rst tools/*.rst)
 
 lint-%: rtl/%.f
 	verilator --lint-only -Wall dv/lint/waivers.vlt -f $(MACROS_F) -f $< --top-module $(TOP)

@@ -37,9 +37,9 @@ which includes the ppm offset. The steps are applied in the order below.
    FM, the listed phase jumps, and a random phase step at the end of every
    dropout.
 9. The channelizer filter band-limits signal, noise and impairments.
-10. A 16-tap Kaiser-windowed sinc interpolator with 1,024 phases resamples the
-   result to Fs. The symbol timing jumps by a random fraction of a symbol at
-   the end of every dropout.
+10. A 16-tap Kaiser-windowed sinc interpolator with 1,024 phases resamples
+    the result to Fs. The symbol timing jumps by a random fraction of a
+    symbol at the end of every dropout.
 11. The samples are scaled to the input level, rounded, and clipped to 12 bits.
 
 Es/N0 is referred to the received symbol energy, echoes included, so a channel
@@ -992,9 +992,10 @@ fm100k_1mbd
 dropout_ci         known  ``dropout_ci``, 10 us dropout, loss within 2,048
                           symbols, LOCKED again within 20,000, WARM counted
 dropout            long   ``dropout``, the same over 60,000 symbols
-echo_sweep_ci,     known, ``echo_sweep``, CableLabs 2 echo at 64- and
-echo_sweep         long   256-QAM with the carrier ±5 % off, LOCKED within
-                          100,000 symbols (50,000 in CI)
+echo_sweep_ci      known  ``echo_sweep``, CableLabs 2 echo at 64- and
+                          256-QAM with the carrier ±5 % off, LOCKED within
+                          100,000 symbols over a run of 50,000
+echo_sweep         long   the same, LOCKED within 100,000 symbols
 impulse_ci         known  ``impulse_ci``, bursts of 1 and 5 us at 20 dB,
                           channel stays LOCKED, ERASURE over the bursts
 impulse            long   ``impulse``, the same with a 10 dB burst as well
