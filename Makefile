@@ -55,15 +55,18 @@ SYNTH_THREADS ?= 8
 # CI
 # -----------------------------------------------------------------------------
 # Every step runs even after a failure, so that one run reports all of them.
-# The closing line counts the steps, each of which reports its own detail.
+# Each step closes with its verdict and wall-clock seconds, and the last line
+# counts the steps.
 ci:
 	@passed=0; failed=0; \
 	for step in lint test elab formal coverage mutants; do \
 	  jobs=1; [ $$step = formal ] && jobs=2; [ $$step = test ] && jobs=4; \
-	  if $(MAKE) --no-print-directory -k -j$$jobs $$step; then passed=$$((passed + 1)); \
-	  else failed=$$((failed + 1)); echo "ci: step $$step failed"; fi; \
+	  start=$$SECONDS; \
+	  if $(MAKE) --no-print-directory -k -j$$jobs $$step; then passed=$$((passed + 1)); verdict=passed; \
+	  else failed=$$((failed + 1)); verdict=failed; fi; \
+	  echo "ci: step $$step $$verdict in $$((SECONDS - start)) s"; \
 	done; \
-	echo "$$passed passed, $$failed failed"; \
+	echo "$$passed passed, $$failed failed in $$SECONDS s"; \
 	[ $$failed -eq 0 ]
 
 # -----------------------------------------------------------------------------
