@@ -12,24 +12,27 @@ States
 ~~~~~~
 
 The state of a symbol is ``slot.mode.state``, the state that the sequencer
-wrote for it. The following table gives the modes of each state.
+wrote for it. A symbol that arrives in an undefined encoding is treated as
+one in ACQUIRE with a zero count. The following table gives the modes that
+each state writes for the channel's next symbol, where ``timer`` is the
+count written back with it.
 
-===========  ==========  ========  ==========  =======================================
-State        Equalizer   DFE       Carrier     Leaves when
-===========  ==========  ========  ==========  =======================================
-OFF          EQ_HOLD     off       CAR_HOLD    the channel is enabled, to ACQUIRE
-ACQUIRE      EQ_CMA      off       CAR_FD      ``fd_lock`` and a window within 3 dB
-                                               of the lock MER, to TRACK
-TRACK        EQ_LMS      delayed   CAR_DD      a window reaches the lock MER, to
-                                               LOCKED, or timeout, to ACQUIRE
-LOCKED       EQ_LMS      on        CAR_DD      the short error rises or the signal is
-                                               lost, to ACQUIRE
-===========  ==========  ========  ==========  =======================================
+=======  ========================  ===================  ========================  ===================
+State    Equalizer                 DFE                  Carrier                   Fine step
+=======  ========================  ===================  ========================  ===================
+OFF      EQ_HOLD                   off                  CAR_HOLD                  off
+ACQUIRE  EQ_CMA                    off                  CAR_FD                    ``timer`` >= 2048
+TRACK    EQ_LMS                    ``timer`` >= 2000    CAR_DD                    ``timer`` >= 3000
+LOCKED   EQ_LMS                    on                   CAR_DD                    on
+WARM     EQ_HOLD, EQ_LMS from      on                   CAR_FD, CAR_DD from       on
+         ``timer`` = 512                                ``timer`` = 512
+COLD     EQ_HOLD                   off                  CAR_HOLD                  off
+=======  ========================  ===================  ========================  ===================
 
-WARM and COLD, divergence, the longest freeze and the band-edge check follow
-the Sequencer Recovery section of the Recovery chapter, which replaces the
-TRACK and LOCKED exits above. A symbol that arrives in an undefined encoding
-is treated as one in ACQUIRE with a zero count.
+The DFE joins TRACK late because a DFE that adapts from the first LMS
+symbol feeds decision errors back at 256-QAM. With the fine step the
+equalizer adds 1 to every step shift (CMA, FFE and DFE), which halves the
+preset step.
 
 Context
 ~~~~~~~
@@ -57,29 +60,54 @@ Transitions
 
 The decision uses ``cfg.lock``, ``gate.impulse``, ``gate.loss`` and
 ``gate.freeze`` of the slot (``TGate``), ``met.err_short``,
-``met.mer_db``, ``met.mer_new``, ``met.fd_lock`` and ``met.sweep_expired``
-(``TMet``), and the channel's bit of ``csr.enable`` sampled at ``TSupWr``.
-The recovery rules add ``met.tap_energy``, ``met.cma_cost``, ``met.band_ok``
-and ``mode.saved_valid``. With s the state of the symbol, the next state s'
-and the new counts are:
+``met.mer_db``, ``met.mer_new``, ``met.fd_lock``, ``met.sweep_expired``,
+``met.tap_energy``, ``met.cma_cost`` and ``met.band_ok`` (``TMet``),
+``mode.saved_valid`` of the channel, and the channel's bit of
+``csr.enable`` sampled at ``TSupWr``.
 
-* a disabled channel: s' = OFF
-* OFF: s' = ACQUIRE
-* ACQUIRE: s' = TRACK when the new count t is at least 2048,
-  ``mer_db`` >= ``lock_mer`` - 768 (the last window within 3 dB of the lock
-  MER) and ``fd_lock`` is set. At 32- and 128-QAM ``fd_lock`` is not
-  required. The recovery chapter gives the reasons.
-* TRACK: s' = LOCKED when ``mer_new`` is set and ``mer_db`` >= ``lock_mer``
-  (event ``lock``). Otherwise s' = ACQUIRE when ``mer_new`` is set and
-  t >= 3072 (t >= 4096 at 256-QAM), or when ``track_timeout`` is not zero
-  and t has reached 256 ``track_timeout``.
-* LOCKED: s' = ACQUIRE when ``err_short`` > ``loss_err`` or ``gate.loss``
-  is set (event ``lock_loss``).
+The new count is t = ``timer`` + 1, saturated at 2^24 - 1, and every test
+of a count uses t. All comparisons are unsigned. A window is a symbol with
+``mer_new`` set, and a window reaches the lock MER when ``mer_db`` >=
+``lock_mer``. The following table gives the exits of each state s in
+order of precedence. The first row that holds gives the next state s', and
+a state without such a row is kept.
 
-The new count is t = ``timer`` + 1, and every test of a count uses t. All
-comparisons are unsigned. ``timer`` is written back as t while the state
-stays the same, and as 0 when it changes. The count advances in frozen
-slots as in any other.
+=======  ===============================================================  =======
+s        Condition                                                        s'
+=======  ===============================================================  =======
+OFF      every symbol                                                     ACQUIRE
+ACQUIRE  t >= 2048, ``mer_db`` >= ``lock_mer`` - 768 and ``fd_lock``      TRACK
+         (``fd_lock`` is not required at 32- and 128-QAM)
+ACQUIRE  ``sweep_expired``                                                COLD
+TRACK    a window reaches the lock MER and ``band_ok`` is set             LOCKED
+TRACK    a window reaches the lock MER and ``band_ok`` is clear           COLD
+TRACK    a window with t >= 3072 (t >= 4096 at 256-QAM)                   ACQUIRE
+TRACK    ``track_timeout`` is not 0 and t >= 256 ``track_timeout``        COLD
+LOCKED   ``err_short`` > ``loss_err`` or ``gate.loss``, with              WARM
+         ``saved_valid`` set
+LOCKED   ``err_short`` > ``loss_err`` or ``gate.loss``, with              COLD
+         ``saved_valid`` clear
+WARM     t >= 1536, a window reaches the lock MER and ``band_ok`` is set  LOCKED
+WARM     t >= 1536, a window reaches the lock MER and ``band_ok`` is      COLD
+         clear
+WARM     a window with t >= 2560                                          COLD
+WARM     ``track_timeout`` is not 0 and t >= 256 ``track_timeout``        COLD
+COLD     every symbol                                                     ACQUIRE
+=======  ===============================================================  =======
+
+Two rules take precedence over the table. A channel whose enable bit is
+clear goes to OFF. In ACQUIRE, TRACK, LOCKED and WARM a divergence run
+that reaches 256 symbols leads to COLD (event ``ev_diverge``). The run
+counts the symbols that meet the test of the Divergence section of the
+Recovery chapter. It continues across changes between these four states
+and restarts from 0 in OFF and COLD, on a disabled channel and on
+``init``.
+
+``timer`` is written back as t while the state stays ACQUIRE, TRACK or
+WARM, and as 0 on every change of state and in OFF, LOCKED and COLD. The
+count advances in frozen slots as in any other, and its saturation means
+that a channel without a timeout or a sweep dwell never falls back below
+the counts of the table.
 
 A channel that enters TRACK with a rotated or unconverged output settles in
 a false decision-directed equilibrium at the MER of an output without phase
@@ -96,6 +124,10 @@ smaller step. With 3072 at 256-QAM one channel of the CI case failed two
 attempts and locked after 18,433 symbols, and with 4096 at 128-QAM one
 channel of the 20,000-symbol case locked after 15,361.
 
+The reasons for the WARM and COLD exits, the divergence test and the
+band-edge check are given in the Sequencer Recovery section of the
+Recovery chapter.
+
 Next Modes
 ~~~~~~~~~~
 
@@ -111,32 +143,11 @@ The unit writes for the next symbol of the channel:
 
 * ``mode`` = the modes of s' from the state table, with ``freeze`` = (H' > 0)
   and ``reseed`` = 1 when the freeze reached ``max_len``
-* ``dfe_on`` = 1 in TRACK only once the new ``timer`` is at least 2000,
-  because a DFE that adapts from the first LMS symbol feeds decision
-  errors back at 256-QAM
-* ``fine`` = 1 in ACQUIRE once the new ``timer`` is at least 2048, in
-  TRACK once it is at least 3000, and in LOCKED and WARM. The equalizer
-  then adds 1 to every step shift (CMA, FFE and DFE), half of the
-  preset step.
-* in WARM, ``eq_mode`` = EQ_HOLD and ``car_mode`` = CAR_FD while the new
-  ``timer`` is below 512, and EQ_LMS and CAR_DD from then on
 * ``save`` = 1 when s = s' = LOCKED, ``mer_new`` is set, ``mer_db`` >=
   ``save_mer`` and ``gate.freeze`` is low
 * ``restore`` = 1 when s' = WARM and s is not WARM
 * ``first`` = 1 exactly when ``ev_lock_loss`` is raised, so the first beat
   after every loss of lock carries FIRST
-
-Divergence takes precedence over every other exit of the symbol, and it
-clears ``save``. Its run continues across the changes between ACQUIRE,
-TRACK, LOCKED and WARM and restarts from 0 in OFF and COLD. In WARM the lock
-test and the timeout both compare t, as in TRACK. The lock window of TRACK
-or WARM with ``band_ok`` clear leads to COLD ahead of the failed window and
-the timeout.
-
-In ACQUIRE the hand-over takes precedence over ``met.sweep_expired``, which
-otherwise leads to COLD, and ``sweep_expired`` is ignored in every other
-state. ``timer`` saturates at 2^24 - 1, so a channel without a timeout or a
-sweep dwell never falls back below the counts of the rules above.
 
 A ``restart`` pulse of the mode interface sets the channel's mode flops to
 the modes of ACQUIRE, with ``freeze``, ``save`` and ``first`` clear. The
