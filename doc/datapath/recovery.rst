@@ -454,28 +454,9 @@ LJump = 4 cycles after the input strobe.
 Sequencer Recovery
 ~~~~~~~~~~~~~~~~~~
 
-The sequencer enters WARM and COLD as described below. The rules replace the
-LOCKED and TRACK exits, the events and the ``first`` flag of the sequencer
-chapter and add the WARM and COLD rows. The following table gives the modes and exits of the recovery states.
-
-===========  ==========  ========  ==========  ===========================================
-State        Equalizer   DFE       Carrier     Leaves when
-===========  ==========  ========  ==========  ===========================================
-ACQUIRE      EQ_CMA      off       CAR_FD      ``fd_lock`` and a window within 3 dB
-                                               of the lock MER, to TRACK, or
-                                               dwell expiry or divergence, to
-                                               COLD
-TRACK        EQ_LMS      delayed   CAR_DD      lock, to LOCKED, or a window below the
-                                               lock MER, to ACQUIRE, or timeout,
-                                               band-edge reject or divergence, to COLD
-LOCKED       EQ_LMS      on        CAR_DD      loss of lock or signal, to WARM when
-                                               saved-valid and to COLD otherwise, or
-                                               divergence, to COLD
-WARM         EQ_HOLD,    on        CAR_FD,     lock, to LOCKED, or a window below
-             then LMS              then DD     the lock MER, timeout or divergence,
-                                               to COLD
-COLD         EQ_HOLD     off       CAR_HOLD    after one symbol, to ACQUIRE
-===========  ==========  ========  ==========  ===========================================
+The sequencer enters WARM and COLD as described below. The state tables of
+the sequencer chapter give the modes and exits of every state, and this
+section gives the reasons for the rules.
 
 Hand-Over and Tracking
 ^^^^^^^^^^^^^^^^^^^^^^
