@@ -45,6 +45,7 @@ rtl/common/tqm_add_split.sv
 // Memories
 rtl/common/tqm_ram_sp.sv
 rtl/common/tqm_ram_1r1w.sv
+rtl/common/tqm_ram_tile.sv
 
 // Context store and scheduler
 rtl/ctx/tqm_ctx.sv

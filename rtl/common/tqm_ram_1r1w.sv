@@ -21,11 +21,7 @@ module tqm_ram_1r1w #(
   // Shape
   // ---------------------------------------------------------------------------
   localparam int unsigned MaxFlopBits = 4096;
-  localparam int unsigned MacroW = 64;
-  localparam int unsigned MacroDepth = 128;
-  localparam int unsigned MacroAddrW = 7;
   localparam bit UseFlops = (Depth * Width) <= MaxFlopBits;
-  localparam int unsigned Tiles = (Width + MacroW - 1) / MacroW;
 
   if (UseFlops) begin : g_flops
 
@@ -58,42 +54,19 @@ module tqm_ram_1r1w #(
     // -------------------------------------------------------------------------
     // Macro tiles
     // -------------------------------------------------------------------------
-    logic [  MacroAddrW-1:0] raddr;
-    logic [  MacroAddrW-1:0] waddr;
-    logic [Tiles*MacroW-1:0] wd_wide;
-    logic [Tiles*MacroW-1:0] mask_wide;
-    // verilator lint_off UNUSEDSIGNAL
-    logic [Tiles*MacroW-1:0] rd_wide;
-    // verilator lint_on UNUSEDSIGNAL
-
-    always_comb begin
-      raddr = '0;
-      waddr = '0;
-      raddr[AddrW-1:0] = rd_addr;
-      waddr[AddrW-1:0] = wr_addr;
-    end
-
-    assign wd_wide   = (Tiles * MacroW)'(wr_data);
-    assign mask_wide = (Tiles * MacroW)'({Width{1'b1}});
-    assign rd_data   = rd_wide[Width-1:0];
-
-    if (Depth > MacroDepth) begin : g_too_deep
-      $error("tqm_ram_1r1w: no macro shape for %0d rows", Depth);
-    end
-
-    for (genvar t = 0; t < Tiles; t++) begin : g_tile
-      fakeregfile_128x64 u_ram (
-          .rclk     (clk),
-          .ren_in   (rd_en),
-          .raddr_in (raddr),
-          .rdata_out(rd_wide[t*MacroW+:MacroW]),
-          .wclk     (clk),
-          .wen_in   (wr_en),
-          .waddr_in (waddr),
-          .wdata_in (wd_wide[t*MacroW+:MacroW]),
-          .wmask_in (mask_wide[t*MacroW+:MacroW])
-      );
-    end
+    tqm_ram_tile #(
+        .SinglePort(1'b0),
+        .Depth     (Depth),
+        .Width     (Width)
+    ) u_tile (
+        .clk    (clk),
+        .rd_en  (rd_en),
+        .rd_addr(rd_addr),
+        .rd_data(rd_data),
+        .wr_en  (wr_en),
+        .wr_addr(wr_addr),
+        .wr_data(wr_data)
+    );
 
   end
 

@@ -22,11 +22,7 @@ module tqm_ram_sp #(
   // Shape
   // ---------------------------------------------------------------------------
   localparam int unsigned MaxFlopBits = 4096;
-  localparam int unsigned MacroW = 256;
   localparam bit UseFlops = (Depth * Width) <= MaxFlopBits;
-  localparam int unsigned MacroDepth = (Depth <= 64) ? 64 : 256;
-  localparam int unsigned MacroAddrW = $clog2(MacroDepth);
-  localparam int unsigned Tiles = (Width + MacroW - 1) / MacroW;
 
   if (UseFlops) begin : g_flops
 
@@ -53,44 +49,19 @@ module tqm_ram_sp #(
     // -------------------------------------------------------------------------
     // Macro tiles
     // -------------------------------------------------------------------------
-    logic [  MacroAddrW-1:0] addr;
-    logic [Tiles*MacroW-1:0] wd_wide;
-    // verilator lint_off UNUSEDSIGNAL
-    logic [Tiles*MacroW-1:0] rd_wide;
-    // verilator lint_on UNUSEDSIGNAL
-
-    always_comb begin
-      addr = '0;
-      addr[AddrW-1:0] = wr_en ? wr_addr : rd_addr;
-    end
-    assign wd_wide = (Tiles * MacroW)'(wr_data);
-    assign rd_data = rd_wide[Width-1:0];
-
-    if (Depth > 256) begin : g_too_deep
-      $error("tqm_ram_sp: no macro shape for %0d rows", Depth);
-    end
-
-    for (genvar t = 0; t < Tiles; t++) begin : g_tile
-      if (MacroDepth == 64) begin : g_64x256
-        fakeram7_64x256 u_ram (
-            .clk    (clk),
-            .ce_in  (rd_en | wr_en),
-            .we_in  (wr_en),
-            .addr_in(addr),
-            .wd_in  (wd_wide[t*MacroW+:MacroW]),
-            .rd_out (rd_wide[t*MacroW+:MacroW])
-        );
-      end else begin : g_256x256
-        fakeram7_256x256 u_ram (
-            .clk    (clk),
-            .ce_in  (rd_en | wr_en),
-            .we_in  (wr_en),
-            .addr_in(addr),
-            .wd_in  (wd_wide[t*MacroW+:MacroW]),
-            .rd_out (rd_wide[t*MacroW+:MacroW])
-        );
-      end
-    end
+    tqm_ram_tile #(
+        .SinglePort(1'b1),
+        .Depth     (Depth),
+        .Width     (Width)
+    ) u_tile (
+        .clk    (clk),
+        .rd_en  (rd_en),
+        .rd_addr(rd_addr),
+        .rd_data(rd_data),
+        .wr_en  (wr_en),
+        .wr_addr(wr_addr),
+        .wr_data(wr_data)
+    );
 
   end
 

@@ -18,6 +18,7 @@ rtl/common/macros/fakeram7_256x256.sv
 rtl/common/macros/fakeregfile_128x64.sv
 rtl/common/tqm_ram_sp.sv
 rtl/common/tqm_ram_1r1w.sv
+rtl/common/tqm_ram_tile.sv
 
 // Context unit
 rtl/ctx/tqm_ctx_pkg.sv
