@@ -76,8 +76,8 @@ The unit forms Bhi' and Blo' of the Band-Edge Check in the Recovery chapter
 from the pair received at ``TInterp``, and keeps Bhi and Blo when freeze is
 high. The rounded powers rnd(mag2(z_on +- j z_mid), 8) are limited to
 2^24 - 1 before they enter the averages, so both fields stay within 24 bits
-for any input. The unit reports ``band_ok`` = (4 \|Bhi' - Blo'\| <= Bhi' +
-Blo') at ``TMet`` as ``met.band_ok``.
+for any input. The unit reports Bhi' and Blo' at ``TMet`` as
+``met.band_hi`` and ``met.band_lo``, and the sequencer makes the check.
 
 Scaling
 ~~~~~~~
@@ -173,7 +173,7 @@ Port        Interface                   Cycle     Content
 ``gate``    ``tqm_gate_if.src``         24        freeze, impulse and loss
 ``mf``      ``tqm_pair_if.dst``         26        (f_mid, f_on)
 ``scaled``  ``tqm_pair_if.src``         29        (y_mid, y_on)
-``met``     ``tqm_met_if.agc``          48        ``power``, ``band_ok``
+``met``     ``tqm_met_if.agc``          48        ``power``, ``band_hi``, ``band_lo``
 ==========  ==========================  ========  =================================
 
 Pipeline
@@ -193,8 +193,8 @@ Cycle   Step
 22      Ps' and the updated Pl, band-edge differences
 23      impulse, loss and freeze, updated Bhi and Blo
 24      gate out, Pl', Bhi', Blo' and the count
-25      Bhi' - Blo' and Bhi' + Blo'
-26      matched-filter pair multiplied by g, power report, ``band_ok``
+26      matched-filter pair multiplied by g, power report, Bhi' and Blo'
+        held for ``met``
 29      scaled pair out, pn
 30      pn Rq
 31      e

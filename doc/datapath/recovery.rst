@@ -692,26 +692,66 @@ Band-Edge Check
 ^^^^^^^^^^^^^^^
 
 At 16-QAM a carrier offset of +18% can read as -7% plus a quarter turn per
-symbol, where the constellation stands still and TRACK reaches the lock MER.
-The check compares the signal power near the two band edges ahead of the
-matched filter. The gain control forms, from the interpolator pair
+symbol. The fourth-power detector and the slicer cannot tell such a lock from
+a true one, but the matched filter can, because the quarter turn is not
+removed ahead of it. The gain control forms, from the interpolator pair
 (z_mid, z_on) of every symbol that is not frozen,
 
   Bhi' = Bhi + asr(usat(rnd(mag2(z_on + j z_mid), 8), 24) - Bhi, 8)
 
   Blo' = Blo + asr(usat(rnd(mag2(z_on - j z_mid), 8), 24) - Blo, 8)
 
-as two unsigned 24-bit context fields (0 on init). z_on + j z_mid passes
-+Rs/2 and rejects -Rs/2, and z_on - j z_mid the reverse. It reports
-``band_ok`` = (4 \|Bhi' - Blo'\| <= Bhi' + Blo').
+as two unsigned 24-bit context fields (0 on init), and reports them as
+``met.band_hi`` and ``met.band_lo``. z_on + j z_mid passes +Rs/2 and rejects
+-Rs/2, and z_on - j z_mid the reverse. Both averages stay within 24 bits
+because their inputs do.
 
-For a spectrum of width Rs offset by df, (Bhi - Blo) / (Bhi + Blo) =
-(2 / pi) sin(pi df / Rs). It is 0.45 at df = Rs/4 and 0.25 at df = 0.13 Rs,
-so the check rejects the quarter-turn lock and passes every true lock, whose
-offset the coarse mixer holds near 0. Both averages stay within 24 bits
-because their inputs do. TRACK and WARM go to LOCKED only with ``band_ok``
-set. When the full lock condition of either state holds with ``band_ok``
-clear, the next state is COLD.
+For a spectrum of width Rs offset by d cycles per symbol, (Bhi - Blo) /
+(Bhi + Blo) = (2 / pi) sin(pi d), which is close to 2 d. Ahead of the matched
+filter the signal is offset by the part of the loop frequency that the
+offload has not yet moved to the coarse mixer. That part is the fine
+frequency I1 (``met.car_freq``) at a true lock and I1 +- 1/4 at a
+quarter-turn lock. From the metrics of the symbol the sequencer forms
+
+  D = Bhi' - Blo',   S = Bhi' + Blo',   f = asr(I1, 16)
+
+  T = asr(f asr(S, 10), 5)
+
+so that T is close to 2 f S with f in cycles per symbol, and
+
+  ``band`` = (4 \|D - T\| <= S)
+
+The sequencer keeps ``band`` in its context (0 on init), and the decision of
+the channel's next symbol uses it. The product does not fit between the
+metrics at TMet and the decision, and the averages move by at most 1/256 per
+symbol, so the delay of one symbol costs nothing. TRACK and WARM go to
+LOCKED only with ``band`` set. When the full lock condition of either state
+holds with ``band`` clear, the next state is COLD.
+
+The following table gives the behaviour found in runs of the model on 16-QAM
+at 7 MBd and 25 dB Es/N0 with the sweep at position 0.
+
+===================  ========  ========  ==================================
+Offset               Roll-off  Offload   Result
+===================  ========  ========  ==================================
++18%                 0.18      on, off   stays in ACQUIRE near 11 dB
++13% to +17%         0.18      on, off   stays in ACQUIRE near 11 dB
++-14% to +-16%       0.25      on        stays in ACQUIRE near 11 dB
++-14% to +-16%       0.25      off       quarter-turn lock at 20 to 23 dB,
+                                         \|D - T\| / S from 0.34 to 0.45
++2% and +-10%        0.25      off       true lock, \|D - T\| / S at most
+                                         0.10
+===================  ========  ========  ==================================
+
+With the offload on, the quarter-turn lock moves into the coarse mixer, and
+the spectrum then lies Rs/4 off the matched filter. A linear equalizer of
+any length is bounded near 11 dB there at a roll-off of 0.18, and the timing
+detector loses the pair of band edges that it works on, so the channel never
+reaches the hand-over. With the offload off (``offload_shift`` = 31, the
+reset value), the matched filter sees the same spectrum for both locks, and
+only the fine frequency tells them apart. A check of \|D\| against S / 4
+alone read 0.12 to 0.24 on the quarter-turn locks of the table and let every
+one of them reach LOCKED.
 
 Interfaces
 ~~~~~~~~~~
@@ -750,7 +790,7 @@ Port               Direction  Type                           Block
 
 The sequencer rules need the following additions outside these blocks: a
 ``reseed`` bit of ``mode_t`` for the gain control, a ``fine`` bit of
-``mode_t`` for the equalizer step, a ``band_ok`` field of
-the metric interface, and the context fields ``div`` and ``frozen`` of the
-sequencer, ``bhi`` and ``blo`` of the gain control, and ``slope`` of the
-carrier loop. The sequencer field ``below`` is no longer used.
+``mode_t`` for the equalizer step, the ``band_hi`` and ``band_lo`` fields
+of the metric interface, and the context fields ``div``, ``frozen`` and
+``band`` of the sequencer, ``bhi`` and ``blo`` of the gain control, and
+``slope`` of the carrier loop. The sequencer field ``below`` is no longer used.

@@ -46,11 +46,12 @@ Field       Format              Meaning                                      Res
 ``hold``    unsigned 8          freeze hangover count H                      0
 ``div``     unsigned 9          consecutive diverged symbols                 0
 ``frozen``  unsigned 12         consecutive symbols with ``gate.freeze``     0
+``band``    1                   band-edge check of the previous symbol       0
 ==========  ==================  ===========================================  ======
 
 The packed struct ``sup_ctx_t`` of ``tqm_sup_pkg`` holds the fields in the
-order ``timer``, ``hold``, ``div``, ``frozen`` from the most significant bit
-down, 53 bits in all (``SupCtxW``).
+order ``timer``, ``hold``, ``div``, ``frozen``, ``band`` from the most
+significant bit down, 54 bits in all (``SupCtxW``).
 
 Transitions
 ~~~~~~~~~~~
@@ -59,8 +60,8 @@ The decision uses ``cfg.lock``, ``gate.impulse``, ``gate.loss`` and
 ``gate.freeze`` of the slot (``TGate``), ``met.err_short``,
 ``met.mer_db``, ``met.mer_new``, ``met.fd_lock`` and ``met.sweep_expired``
 (``TMet``), and the channel's bit of ``csr.enable`` sampled at ``TSupWr``.
-The recovery rules add ``met.tap_energy``, ``met.cma_cost``, ``met.band_ok``
-and ``mode.saved_valid``. With s the state of the symbol, the next state s'
+The recovery rules add ``met.tap_energy``, ``met.cma_cost``,
+``met.band_hi``, ``met.band_lo``, ``met.car_freq`` and ``mode.saved_valid``. With s the state of the symbol, the next state s'
 and the new counts are:
 
 * a disabled channel: s' = OFF
@@ -130,7 +131,7 @@ Divergence takes precedence over every other exit of the symbol, and it
 clears ``save``. Its run continues across the changes between ACQUIRE,
 TRACK, LOCKED and WARM and restarts from 0 in OFF and COLD. In WARM the lock
 test and the timeout both compare t, as in TRACK. The lock window of TRACK
-or WARM with ``band_ok`` clear leads to COLD ahead of the failed window and
+or WARM with ``band`` clear leads to COLD ahead of the failed window and
 the timeout.
 
 In ACQUIRE the hand-over takes precedence over ``met.sweep_expired``, which
