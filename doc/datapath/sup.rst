@@ -271,9 +271,10 @@ Cycle   Step
 ======  ================================================================
 41      context data, reset values on ``init``
 45      slicer result captured
-48      metrics captured
-49      threshold comparisons
-50      next state and counts
+48      metrics captured, D, S and f of the band-edge check
+49      threshold comparisons, f asr(S, 10)
+50      next state and counts, D - T
+51      ``band`` for the context write
 52      output beat
 54      mode flops, status, events and context write
 ======  ================================================================

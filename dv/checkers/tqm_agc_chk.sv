@@ -15,19 +15,15 @@ module tqm_agc_chk
     input logic                gate_valid,
     input gate_t               gate,
     input logic                scaled_valid,
-    input logic                band_ok,
+    input logic  [  BandW-1:0] band_hi,
+    input logic  [  BandW-1:0] band_lo,
     input logic                wr_valid,
     input logic  [AgcCtxW-1:0] wr_data
 );
 
   agc_ctx_t written;
-  logic     balanced;
 
   assign written = agc_ctx_t'(wr_data);
-
-  // Band-edge check on the written powers, in full precision
-  assign balanced = 27'(4) * 27'(written.bhi > written.blo ? written.bhi - written.blo : written.blo - written.bhi)
-      <= 27'(written.bhi) + 27'(written.blo);
 
   // ---------------------------------------------------------------------------
   // Fixed latencies
@@ -59,9 +55,9 @@ module tqm_agc_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_valid && slot_reseed |-> ##TAgcWr written.plong == written.pshort);
 
-  a_band_ok_of_written :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_valid |-> ##TMet band_ok == $past(
-      balanced, TMet - TAgcWr
+  a_band_of_written :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_valid |-> ##TMet {band_hi, band_lo} == $past(
+      {written.bhi, written.blo}, TMet - TAgcWr
   ));
 
   a_impulse_freezes :
@@ -85,7 +81,8 @@ bind tqm_agc tqm_agc_chk u_agc_chk (
     .gate_valid  (gate.valid),
     .gate        (gate.gate),
     .scaled_valid(scaled.valid),
-    .band_ok     (met.band_ok),
+    .band_hi     (met.band_hi),
+    .band_lo     (met.band_lo),
     .wr_valid    (seg.wr_valid),
     .wr_data     (seg.wr_data)
 );

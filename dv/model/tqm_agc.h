@@ -26,12 +26,6 @@ struct Gate {
     bool loss = false;
 };
 
-inline bool band_ok_of(int64_t bhi, int64_t blo)
-{
-    const int64_t spread = bhi > blo ? bhi - blo : blo - bhi;
-    return rules::kBandRatio * spread <= bhi + blo;
-}
-
 class Agc {
 public:
     void reset() { ctx_ = AgcContext(); }
@@ -44,7 +38,8 @@ public:
     void scale(const cplx &f_mid, const cplx &f_on, cplx &y_mid, cplx &y_on);
 
     int64_t power_report() const;
-    bool band_ok() const { return band_ok_of(ctx_.bhi, ctx_.blo); }
+    int64_t band_hi() const { return ctx_.bhi; }
+    int64_t band_lo() const { return ctx_.blo; }
 
 private:
     AgcContext ctx_;

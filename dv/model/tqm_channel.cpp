@@ -125,7 +125,9 @@ Beat Channel::issue()
     inputs.slc = slc_.metrics();
     inputs.tap_energy = eq_.tap_energy();
     inputs.cma_cost = eq_.cma_cost();
-    inputs.band_ok = agc_.band_ok();
+    inputs.band_hi = agc_.band_hi();
+    inputs.band_lo = agc_.band_lo();
+    inputs.car_freq = car_.car_freq();
     inputs.fd_lock = car_.fd_lock();
     inputs.expired = car_.sweep_expired();
     inputs.phase_jump = car_.phase_jump();

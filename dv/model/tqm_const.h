@@ -141,6 +141,9 @@ constexpr int kSlopeWidth            = 24;
 constexpr int kBandInShift           = 8;        // rnd of the edge power
 constexpr int kBandAvgShift          = 8;        // Bhi and Blo averages
 constexpr int kBandWidth             = 24;
-constexpr int64_t kBandRatio         = 4;        // 4 |Bhi - Blo| <= Bhi + Blo
+constexpr int kBandFreqShift         = 16;       // fine frequency to cycles per symbol 2^-16
+constexpr int kBandSumShift          = 10;       // Bhi + Blo to 15 bits for the product
+constexpr int kBandTermShift         = 5;        // product to 2 f (Bhi + Blo)
+constexpr int64_t kBandRatio         = 4;        // 4 |D - T| <= Bhi + Blo
 
 }  // namespace rules

@@ -56,6 +56,18 @@ NextModes Sequencer::restart_modes()
     return next;
 }
 
+// The matched filter sees the part of the loop frequency that the offload has
+// not yet moved, so a true lock has D near 2 f S and a quarter-turn lock does not.
+bool band_check(int64_t band_hi, int64_t band_lo, int64_t car_freq)
+{
+    const int64_t diff = band_hi - band_lo;
+    const int64_t sum = band_hi + band_lo;
+    const int64_t freq = asr((int64_t)(int32_t)car_freq, kBandFreqShift);
+    const int64_t term = asr(freq * asr(sum, kBandSumShift), kBandTermShift);
+    const int64_t error = diff - term;
+    return kBandRatio * (error < 0 ? -error : error) <= sum;
+}
+
 static bool is_active(int state)
 {
     return state == SUP_ACQUIRE || state == SUP_TRACK || state == SUP_LOCKED || state == SUP_WARM;
@@ -101,7 +113,7 @@ int Sequencer::decide(int s, const Slot &slot, const SupInputs &in, bool diverge
 
         case SUP_TRACK:
             if (window_locks)
-                next = in.band_ok ? SUP_LOCKED : SUP_COLD;
+                next = ctx_.band ? SUP_LOCKED : SUP_COLD;
             else if (m.mer_new && timer >= kTrackFail[code])
                 next = SUP_ACQUIRE;
             else if (timed_out)
@@ -115,7 +127,7 @@ int Sequencer::decide(int s, const Slot &slot, const SupInputs &in, bool diverge
 
         case SUP_WARM:
             if (window_locks && timer >= kWarmSettle)
-                next = in.band_ok ? SUP_LOCKED : SUP_COLD;
+                next = ctx_.band ? SUP_LOCKED : SUP_COLD;
             else if (m.mer_new && timer >= kWarmFail)
                 next = SUP_COLD;
             else if (timed_out)
@@ -165,6 +177,9 @@ NextModes Sequencer::step(const Slot &slot, const SupInputs &in)
 
     const int next = decide(s, slot, in, diverged);
     next_state_ = next;
+
+    // The check of this symbol serves the channel's next decision.
+    ctx_.band = band_check(in.band_hi, in.band_lo, in.car_freq);
 
     // Hangover, and the end of a freeze that lasts too long
     events_.impulse = in.gate.impulse && ctx_.hold == 0;

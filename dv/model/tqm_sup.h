@@ -17,6 +17,7 @@ struct SupContext {
     int64_t hold = 0;
     int64_t div = 0;
     int64_t frozen = 0;
+    bool band = false;
 };
 
 // Metrics and flags that the sequencer decides on
@@ -25,7 +26,9 @@ struct SupInputs {
     SlcMetrics slc;
     int64_t tap_energy = 0;
     int64_t cma_cost = 0;
-    bool band_ok = true;
+    int64_t band_hi = 0;
+    int64_t band_lo = 0;
+    int64_t car_freq = 0;
     bool fd_lock = false;
     bool expired = false;
     bool phase_jump = false;
@@ -54,6 +57,9 @@ struct SupEvents {
 };
 
 Mode modes_of(int state, int64_t timer);
+
+// Band-edge check of the averages against the fine frequency
+bool band_check(int64_t band_hi, int64_t band_lo, int64_t car_freq);
 
 class Sequencer {
 public:

@@ -475,28 +475,21 @@ module tqm_agc
   assign met.power = log_q[LogHold-1];
 
   // ---------------------------------------------------------------------------
-  // Band-edge check, 4 |Bhi' - Blo'| <= Bhi' + Blo'
+  // Band-edge averages for the sequencer
   // ---------------------------------------------------------------------------
-  localparam int unsigned CheckW = BandW + 4;
-
-  logic signed [CheckW-1:0] edge_gap_q;
-  logic signed [CheckW-1:0] edge_total_q;
-  logic                     band_ok_q    [LogHold];
+  band_t band_q[LogHold];
 
   always_ff @(posedge clk) begin
-    if (live_q[TGate+1]) begin
-      edge_gap_q <= CheckW'(signed'({1'b0, next_q[0].bhi}) - signed'({1'b0, next_q[0].blo})) <<< 2;
-      edge_total_q <= CheckW'({1'b0, next_q[0].bhi}) + CheckW'({1'b0, next_q[0].blo});
-    end
     if (live_q[TGate+2]) begin
-      band_ok_q[0] <= ((edge_total_q - edge_gap_q) >= 0) && ((edge_total_q + edge_gap_q) >= 0);
+      band_q[0] <= '{hi: next_q[0].bhi, lo: next_q[0].blo};
     end
     for (int unsigned j = 1; j < LogHold; j++) begin
-      if (live_q[TGate+2+4*j]) band_ok_q[j] <= band_ok_q[j-1];
+      if (live_q[TGate+2+4*j]) band_q[j] <= band_q[j-1];
     end
   end
 
-  assign met.band_ok = band_ok_q[LogHold-1];
+  assign met.band_hi = band_q[LogHold-1].hi;
+  assign met.band_lo = band_q[LogHold-1].lo;
 
   // ---------------------------------------------------------------------------
   // Scaling

@@ -26,7 +26,8 @@ interface tqm_met_if;
   // timing and gain
   logic [31:0] tim_freq;        // loop integrator
   logic [15:0] power;           // long average power, log scale
-  logic        band_ok;         // band-edge powers balanced
+  logic [23:0] band_hi;         // band-edge power average above the carrier
+  logic [23:0] band_lo;         // band-edge power average below the carrier
 
   modport slc(output valid, output mer_db, output mer_new, output err_short);
   modport eq(output cma_cost, output tap_energy, output coef_sat);
@@ -38,7 +39,7 @@ interface tqm_met_if;
       output car_freq
   );
   modport tim(output tim_freq);
-  modport agc(output power, output band_ok);
+  modport agc(output power, output band_hi, output band_lo);
   modport sup(
       input valid,
       input mer_db,
@@ -54,6 +55,7 @@ interface tqm_met_if;
       input car_freq,
       input tim_freq,
       input power,
-      input band_ok
+      input band_hi,
+      input band_lo
   );
 endinterface

@@ -268,7 +268,8 @@ package tqm_pkg;
     logic        fd_lock;        // frequency detector lock
     logic        phase_jump;
     logic        phase_dir;      // 1 for +90 degrees
-    logic        band_ok;        // band-edge powers balanced
+    logic [23:0] band_hi;        // band-edge power average above the carrier
+    logic [23:0] band_lo;        // band-edge power average below the carrier
     logic        sweep_expired;  // dwell at the sweep position expired
   } metric_t;
 

@@ -69,7 +69,6 @@ module tqm_sup
     logic [15:0] tap_energy;
     logic        phase_jump;
     logic        phase_dir;
-    logic        band_ok;
     logic [31:0] car_freq;
     logic [31:0] tim_freq;
     logic [15:0] power;
@@ -182,7 +181,6 @@ module tqm_sup
           tap_energy: met.tap_energy,
           phase_jump: met.phase_jump,
           phase_dir: met.phase_dir,
-          band_ok: met.band_ok,
           car_freq: met.car_freq,
           tim_freq: met.tim_freq,
           power: met.power,
@@ -280,7 +278,7 @@ module tqm_sup
           loss: (met_q[0].err_short > lock.loss_err) || slot_gate.loss,
           timeout: (lock.track_timeout != '0) && (inc.timer >= {lock.track_timeout, 8'd0}),
           settled: inc.timer >= WarmSettle,
-          band_ok: met_q[0].band_ok,
+          band_ok: ctx_q[1].band,
           freeze_end: (desc_q[12].max_len != '0) && (inc.frozen >= desc_q[12].max_len)
       };
       inc_q <= inc;
@@ -390,6 +388,47 @@ module tqm_sup
 
   always_ff @(posedge clk) begin
     if (live_q[TNext]) next_q <= next;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Band-edge check for the channel's next symbol, 4 |D - T| <= S
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SumShift = 10;
+  localparam int unsigned TermShift = 5;
+  localparam int unsigned SumW = BandAvgW + 1;
+  localparam int unsigned TermW = 32;
+  localparam int unsigned ErrorW = TermW - TermShift + 1;
+  localparam int unsigned CheckW = ErrorW + 3;
+
+  logic signed [       SumW-1:0] band_diff_q;
+  logic        [       SumW-1:0] band_sum_q;
+  logic signed [           15:0] band_freq_q;
+  logic signed [      TermW-1:0] band_prod_q;
+  logic signed [     ErrorW-1:0] band_error_q;
+  logic                          band_q;
+  logic signed [SumW-SumShift:0] band_scale;
+  logic signed [     CheckW-1:0] band_lead;
+  logic signed [     CheckW-1:0] band_lag;
+
+  assign band_scale = signed'({1'b0, band_sum_q[SumW-1:SumShift]});
+  assign band_lead  = CheckW'(signed'({1'b0, band_sum_q})) - (CheckW'(band_error_q) <<< 2);
+  assign band_lag   = CheckW'(signed'({1'b0, band_sum_q})) + (CheckW'(band_error_q) <<< 2);
+
+  always_ff @(posedge clk) begin
+    if (met.valid) begin
+      band_diff_q <= signed'({1'b0, met.band_hi}) - signed'({1'b0, met.band_lo});
+      band_sum_q  <= SumW'(met.band_hi) + SumW'(met.band_lo);
+      band_freq_q <= signed'(met.car_freq[31:16]);
+    end
+    if (live_q[TMet+1]) begin
+      band_prod_q <= TermW'(band_freq_q * band_scale);
+    end
+    if (live_q[TMet+2]) begin
+      band_error_q <= ErrorW'(band_diff_q) - ErrorW'(band_prod_q >>> TermShift);
+    end
+    if (live_q[TMet+3]) begin
+      band_q <= (band_lead >= 0) && (band_lag >= 0);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -508,7 +547,8 @@ module tqm_sup
         timer: timer_final,
         hold: next_q.hold,
         div: enabled ? next_q.div : '0,
-        frozen: next_q.frozen
+        frozen: next_q.frozen,
+        band: band_q
     };
   end
 

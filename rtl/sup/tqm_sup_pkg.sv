@@ -13,6 +13,7 @@ package tqm_sup_pkg;
   localparam int unsigned HoldW = 8;
   localparam int unsigned DivW = 9;
   localparam int unsigned FrozenW = 12;
+  localparam int unsigned BandAvgW = 24;
 
   typedef logic [TimerW-1:0] timer_t;
 
@@ -88,6 +89,7 @@ package tqm_sup_pkg;
     logic [HoldW-1:0]   hold;
     logic [DivW-1:0]    div;
     logic [FrozenW-1:0] frozen;
+    logic               band;
   } sup_ctx_t;
 
   localparam int unsigned SupCtxW = $bits(sup_ctx_t);

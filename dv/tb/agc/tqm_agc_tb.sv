@@ -74,7 +74,6 @@ module tqm_agc_tb;
     pair_t    scaled;
     ref_ctx_t next;
     int       power;
-    bit       band_ok;
   } rec_t;
 
   rec_t                   recs     [    Ring];
@@ -165,7 +164,6 @@ module tqm_agc_tb;
     lo = (lo > BandMax) ? BandMax : lo;
     n.bhi = r.gate.freeze ? c.bhi : c.bhi + asr(hi - c.bhi, 8);
     n.blo = r.gate.freeze ? c.blo : c.blo + asr(lo - c.blo, 8);
-    r.band_ok = 4 * ((n.bhi > n.blo) ? n.bhi - n.blo : n.blo - n.bhi) <= n.bhi + n.blo;
 
     // scaling by the gain read from the context
     g = c.gain >>> 8;
@@ -265,8 +263,10 @@ module tqm_agc_tb;
     if (r.gate.impulse) count_hit("impulse");
     if (r.gate.loss) count_hit("loss");
     if (r.reseed && r.next.armed == 1024) count_hit("reseed armed");
-    if (r.band_ok) count_hit("band ok");
-    else count_hit("band rejected");
+    if (4 * ((r.next.bhi > r.next.blo) ? r.next.bhi - r.next.blo : r.next.blo - r.next.bhi) <=
+        r.next.bhi + r.next.blo)
+      count_hit("band balanced");
+    else count_hit("band unbalanced");
     if (r.gate.freeze) count_hit("frozen");
     return r;
   endfunction
@@ -339,10 +339,11 @@ module tqm_agc_tb;
       end
 
       r = rec_at(cyc - TMet);
-      if (r.live && (met.power !== LogW'(r.power) || met.band_ok !== r.band_ok)) begin
+      if (r.live && (met.power !== LogW'(r.power) || met.band_hi !== BandW'(r.next.bhi) ||
+                     met.band_lo !== BandW'(r.next.blo))) begin
         errors++;
-        $error("ch %0d: power %0d band_ok %b, expected %0d %b", r.ch, met.power, met.band_ok,
-               r.power, r.band_ok);
+        $error("ch %0d: power %0d band %0d %0d, expected %0d %0d %0d", r.ch, met.power,
+               met.band_hi, met.band_lo, r.power, r.next.bhi, r.next.blo);
       end
 
       // inputs of the next cycle
@@ -396,8 +397,8 @@ module tqm_agc_tb;
       "impulse",
       "loss",
       "reseed armed",
-      "band ok",
-      "band rejected",
+      "band balanced",
+      "band unbalanced",
       "frozen",
       "band power limited"
   };

@@ -79,7 +79,7 @@ module tqm_sup_tb;
     GoalExpire,   // sweep dwell expiry in ACQUIRE
     GoalDiverge,
     GoalTimeout,
-    GoalBand,     // lock window with band_ok low
+    GoalBand,     // lock window with the band-edge check failed
     GoalLoss,     // loss by error power
     GoalDrop      // loss by gate.loss
   } goal_e;
@@ -90,6 +90,7 @@ module tqm_sup_tb;
     int hold;
     int div;
     int frozen;
+    bit band;
   } count_t;
 
   // Everything about one slot, fixed at its issue
@@ -111,7 +112,10 @@ module tqm_sup_tb;
     int          tap_energy;
     bit          phase_jump;
     bit          phase_dir;
-    bit          band_ok;
+    bit          band_ok;       // check of this symbol, used by the next one
+    int          band_hi;
+    int          band_lo;
+    bit          band_used;
     bit          coef_sat;
     logic [31:0] car_freq;
     logic [31:0] tim_freq;
@@ -176,9 +180,9 @@ module tqm_sup_tb;
     int         track_fail;
     sup_state_e s;
 
-    c = r.init ? '{0, 0, 0, 0} : counts[r.ch];
+    c = r.init ? '{0, 0, 0, 0, 0} : counts[r.ch];
     s = r.state;
-    n = '{0, 0, 0, 0};
+    n = '{0, 0, 0, 0, 0};
     lock_window = r.mer_new && r.mer_db >= LockMer;
     fd_needed = !(code inside {QAM32, QAM128});
     track_fail = (code == QAM256) ? RefTrackFail256 : RefTrackFail;
@@ -195,7 +199,7 @@ module tqm_sup_tb;
       else if (r.expired) r.next = SUP_COLD;
     end else if (s == SUP_TRACK) begin
       n.timer = c.timer + 1;
-      if (lock_window) r.next = r.band_ok ? SUP_LOCKED : SUP_COLD;
+      if (lock_window) r.next = c.band ? SUP_LOCKED : SUP_COLD;
       else if (r.mer_new && n.timer >= track_fail) r.next = SUP_ACQUIRE;
       else if (track_timeout > 0 && n.timer >= 256 * track_timeout) r.next = SUP_COLD;
     end else if (s == SUP_LOCKED) begin
@@ -203,7 +207,7 @@ module tqm_sup_tb;
       else r.save = r.mer_new && r.mer_db >= SaveMer && !r.gate.freeze;
     end else if (s == SUP_WARM) begin
       n.timer = c.timer + 1;
-      if (lock_window && n.timer >= RefSettle) r.next = r.band_ok ? SUP_LOCKED : SUP_COLD;
+      if (lock_window && n.timer >= RefSettle) r.next = c.band ? SUP_LOCKED : SUP_COLD;
       else if (r.mer_new && n.timer >= RefWarmFail) r.next = SUP_COLD;
       else if (track_timeout > 0 && n.timer >= 256 * track_timeout) r.next = SUP_COLD;
     end
@@ -237,6 +241,10 @@ module tqm_sup_tb;
       r.save = 0;
       n.div  = 0;
     end
+    r.band_used = c.band;
+    n.band = band_check(r.band_hi, r.band_lo, r.car_freq);
+    r.band_ok = n.band;
+
     if (r.next != s) n.timer = 0;
     if (s == SUP_LOCKED || s == SUP_OFF || s == SUP_COLD) n.timer = 0;
 
@@ -300,6 +308,35 @@ module tqm_sup_tb;
     endcase
   endfunction
 
+  // 4 |D - T| <= S with T = 2 f S at the precision of the check
+  function automatic bit band_check(int band_hi, int band_lo, logic [31:0] car_freq);
+    longint diff, sum, freq, term, error;
+    diff  = longint'(band_hi) - longint'(band_lo);
+    sum   = longint'(band_hi) + longint'(band_lo);
+    freq  = longint'($signed(car_freq[31:16]));
+    term  = (freq * (sum >>> 10)) >>> 5;
+    error = diff - term;
+    return 4 * ((error < 0) ? -error : error) <= sum;
+  endfunction
+
+  // Averages and a fine frequency with the wanted check, most of them as a
+  // channel shows them (|f| below 1/8) and some anywhere in the range
+  function automatic void band_draw(ref rec_t r, input bit want);
+    for (int k = 0; k < 1000; k++) begin
+      r.band_hi = $urandom_range(0, (1 << 24) - 1);
+      r.band_lo = $urandom_range(0, 3) == 0 ? $urandom_range(0, 1023) :
+          $urandom_range(0, (1 << 24) - 1);
+      if ($urandom_range(0, 1)) r.band_lo = r.band_hi + $signed($urandom_range(0, 8192)) - 4096;
+      if (r.band_lo < 0 || r.band_lo >= (1 << 24)) r.band_lo = r.band_hi;
+      r.car_freq = $urandom;
+      if ($urandom_range(0, 3) != 0)
+        r.car_freq = 32'($signed($urandom_range(0, 1 << 30)) - (1 << 29));
+      if (band_check(r.band_hi, r.band_lo, r.car_freq) == want) return;
+    end
+    errors++;
+    $error("no band-edge inputs found for check %b", want);
+  endfunction
+
   function automatic void stimulus(ref rec_t r, input bit reseed, input bit freeze);
     int    ch = r.ch;
     goal_e g  = goal[ch];
@@ -336,7 +373,8 @@ module tqm_sup_tb;
       SUP_TRACK, SUP_WARM: begin
         if (late && (g == GoalPass || g == GoalBand)) r.mer_db = LockMer + $urandom_range(0, 2000);
         if (g == GoalBand) r.band_ok = 0;
-        else r.band_ok = $urandom_range(0, 3) != 0;
+        else r.band_ok = r.state == SUP_WARM || $urandom_range(0, 3) != 0;
+        band_draw(r, r.band_ok);
         // windows on both sides of the settling count
         if (r.state == SUP_WARM && counts[ch].timer inside {RefSettle - 2, RefSettle - 1} &&
             $urandom_range(
@@ -378,10 +416,10 @@ module tqm_sup_tb;
     r.phase_jump = $urandom_range(0, 199) == 0;
     r.phase_dir  = r.phase_jump && $urandom_range(0, 1);
     r.coef_sat   = $urandom_range(0, 99) == 0;
-    r.car_freq   = $urandom;
-    r.tim_freq   = $urandom;
-    r.power      = 16'($urandom);
-    r.res        = slc_res_t'({$urandom, $urandom});
+    if (!(r.state inside {SUP_TRACK, SUP_WARM})) band_draw(r, 1'($urandom_range(0, 1)));
+    r.tim_freq = $urandom;
+    r.power    = 16'($urandom);
+    r.res      = slc_res_t'({$urandom, $urandom});
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -475,7 +513,8 @@ module tqm_sup_tb;
     if (m.state == SUP_TRACK && m.fine) count_hit("fine LMS step in TRACK");
     if (m.state == SUP_WARM && m.eq_mode == EQ_HOLD) count_hit("WARM on held coefficients");
     if (m.state == SUP_WARM && m.eq_mode == EQ_LMS) count_hit("WARM on LMS");
-    if (r.next == SUP_COLD && !r.ev_diverge && r.mer_new && r.mer_db >= LockMer && !r.band_ok)
+    if (r.state inside {SUP_TRACK, SUP_WARM} && r.next == SUP_COLD && !r.ev_diverge && r.mer_new &&
+        r.mer_db >= LockMer && !r.band_used)
       count_hit($sformatf("band reject in %s", r.state.name()));
     if (r.reseed) count_hit("longest freeze");
     if (r.save) count_hit("save");
@@ -510,10 +549,11 @@ module tqm_sup_tb;
     end
     if (got.timer !== TimerW'(r.count.timer) ||
         got.hold !== HoldW'(r.count.hold) || got.div !== DivW'(r.count.div) ||
-        got.frozen !== FrozenW'(r.count.frozen)) begin
+        got.frozen !== FrozenW'(r.count.frozen) || got.band !== r.count.band) begin
       errors++;
-      $error("ch %0d %s: context %p, expected timer %0d hold %0d div %0d frozen %0d", r.ch,
-             r.state.name(), got, r.count.timer, r.count.hold, r.count.div, r.count.frozen);
+      $error("ch %0d %s: context %p, expected timer %0d hold %0d div %0d frozen %0d band %b", r.ch,
+             r.state.name(), got, r.count.timer, r.count.hold, r.count.div, r.count.frozen,
+             r.count.band);
     end
   endtask
 
@@ -598,7 +638,7 @@ module tqm_sup_tb;
           restart[ch] <= 1'b1;
           ctx_valid[ch]   = 0;
           saved[ch]       = 0;
-          counts[ch]      = '{0, 0, 0, 0};
+          counts[ch]      = '{0, 0, 0, 0, 0};
           exp_state[ch]   = SUP_ACQUIRE;
           exp_freeze[ch]  = 0;
           exp_reseed[ch]  = 0;
@@ -667,7 +707,8 @@ module tqm_sup_tb;
       met.car_freq      <= r.car_freq;
       met.tim_freq      <= r.tim_freq;
       met.power         <= r.power;
-      met.band_ok       <= r.band_ok;
+      met.band_hi       <= 24'(r.band_hi);
+      met.band_lo       <= 24'(r.band_lo);
 
       cyc               <= now;
     end
@@ -731,7 +772,7 @@ module tqm_sup_tb;
     saved   = '0;
     for (int ch = 0; ch < Channels; ch++) begin
       enable[ch]      = 1'b1;
-      counts[ch]      = '{0, 0, 0, 0};
+      counts[ch]      = '{0, 0, 0, 0, 0};
       goal[ch]        = GoalPass;
       linger[ch]      = 0;
       seq[ch]         = 0;
