@@ -999,10 +999,14 @@ cold_early_ci      known  ``cold_early`` with ``--no-save``, dropout leads to
                           COLD and LOCKED again, no WARM
 warm12             long   ``warm12``, warm reacquisition at +12 % with the
                           sweep on, within 20,000 symbols
-band_edge_ci       known  ``band_edge``, 16-QAM at +18 % with the sweep at
-                          position 0, never LOCKED, COLD counted
-false_lock         long   ``false_lock``, the same with the sweep on, LOCKED
-                          within 400,000 symbols after at least one COLD
+band_edge_ci       ci     ``band_edge`` channels 0 to 3, 16-QAM at ±14 % and
+                          ±15 % with the sweep at position 0 and the offload
+                          off, never LOCKED on the quarter-turn lock, COLD
+                          counted
+band_pass_ci       ci     ``band_edge`` channels 4 to 6, the same at +2 % and
+                          ±10 %, LOCKED within the run and no COLD
+false_lock         long   ``false_lock``, 16-QAM at +18 % with the sweep on,
+                          LOCKED within 400,000 symbols after at least one COLD
 diverge_ci         ci     ``diverge``, every step shift 0, DIVERGE and COLD
                           counted
 =================  =====  ==================================================
