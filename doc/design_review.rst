@@ -138,9 +138,13 @@ rules are in the Datapath Specification and the test plan.
        symbol, so the constellation stands still and the channel reports
        LOCKED with wrong data.
      - serious
-     - Before LOCKED the band-edge powers ahead of the matched filter are
-       compared, and a lock on a spectrum about Rs/4 off centre is rejected.
-     - Top-level test band_edge_ci (16-QAM at +18% with the sweep at 0).
+     - Before LOCKED the imbalance of the band-edge powers ahead of the
+       matched filter is compared with twice the fine loop frequency, and a
+       lock whose spectrum lies about Rs/4 from the loop frequency is
+       rejected.
+     - Top-level tests band_edge_ci (16-QAM at ±14% and ±15% with the sweep
+       at 0 and the offload off) and band_pass_ci (true locks of the same
+       case).
    * - 2
      - An equalizer that diverges in TRACK or ACQUIRE is never reset, so the
        channel sweeps forever.
