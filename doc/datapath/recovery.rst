@@ -731,17 +731,17 @@ holds with ``band`` clear, the next state is COLD.
 The following table gives the behaviour found in runs of the model on 16-QAM
 at 7 MBd and 25 dB Es/N0 with the sweep at position 0.
 
-===================  ========  ========  ==================================
-Offset               Roll-off  Offload   Result
-===================  ========  ========  ==================================
-+18%                 0.18      on, off   stays in ACQUIRE near 11 dB
-+13% to +17%         0.18      on, off   stays in ACQUIRE near 11 dB
-+-14% to +-16%       0.25      on        stays in ACQUIRE near 11 dB
-+-14% to +-16%       0.25      off       quarter-turn lock at 20 to 23 dB,
-                                         \|D - T\| / S from 0.34 to 0.45
-+2% and +-10%        0.25      off       true lock, \|D - T\| / S at most
-                                         0.10
-===================  ========  ========  ==================================
+=========================  ========  ========  ==================================
+Offset                     Roll-off  Offload   Result
+=========================  ========  ========  ==================================
++18%                       0.18      on, off   stays in ACQUIRE near 11 dB
++13% to +17%               0.18      on, off   stays in ACQUIRE near 11 dB
++13% to +16%, -14%, -15%   0.25      on        stays in ACQUIRE near 11 dB
++13% to +16%, -14%, -15%   0.25      off       quarter-turn lock at 20 to 23 dB,
+                                               \|D - T\| / S from 0.34 to 0.45
++2% and +-10%              0.25      off       true lock, \|D - T\| / S at most
+                                               0.10
+=========================  ========  ========  ==================================
 
 With the offload on, the quarter-turn lock moves into the coarse mixer, and
 the spectrum then lies Rs/4 off the matched filter. A linear equalizer of
