@@ -4,23 +4,29 @@
 
 module tqm_sup_chk
   import tqm_pkg::*;
+  import tqm_sup_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   slot_valid,
-    input logic                   beat_valid,
-    input logic                   st_valid,
-    input sup_state_e             st_state,
-    input logic                   ev_lock,
-    input logic                   ev_lock_loss,
-    input logic                   ev_warm,
-    input logic                   ev_cold,
-    input logic                   ev_diverge,
-    input logic                   wr_valid,
-    input mode_t      [NumCh-1:0] mode,
-    input logic       [NumCh-1:0] save,
-    input logic       [NumCh-1:0] restore,
-    input logic       [NumCh-1:0] first
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     slot_valid,
+    input logic                     beat_valid,
+    input logic                     st_valid,
+    input sup_state_e               st_state,
+    input logic                     ev_lock,
+    input logic                     ev_lock_loss,
+    input logic                     ev_warm,
+    input logic                     ev_cold,
+    input logic                     ev_diverge,
+    input logic                     wr_valid,
+    input logic       [SupCtxW-1:0] wr_data,
+    input logic                     met_valid,
+    input logic       [       23:0] band_hi,
+    input logic       [       23:0] band_lo,
+    input logic       [       31:0] car_freq,
+    input mode_t      [  NumCh-1:0] mode,
+    input logic       [  NumCh-1:0] save,
+    input logic       [  NumCh-1:0] restore,
+    input logic       [  NumCh-1:0] first
 );
 
   // ---------------------------------------------------------------------------
@@ -32,6 +38,32 @@ module tqm_sup_chk
   a_status_at_twr :
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_valid |-> ##TSupWr (st_valid && wr_valid));
+
+  // ---------------------------------------------------------------------------
+  // Band-edge check of the metrics, written for the next symbol
+  // ---------------------------------------------------------------------------
+  sup_ctx_t written;
+  longint   band_diff;
+  longint   band_sum;
+  longint   band_term;
+  longint   band_error;
+  logic     band_ref;
+
+  assign written = sup_ctx_t'(wr_data);
+
+  always_comb begin
+    band_diff  = longint'(band_hi) - longint'(band_lo);
+    band_sum   = longint'(band_hi) + longint'(band_lo);
+    band_term  = (longint'($signed(car_freq[31:16])) * (band_sum >>> 10)) >>> 5;
+    band_error = band_diff - band_term;
+    band_ref   = 4 * ((band_error < 0) ? -band_error : band_error) <= band_sum;
+  end
+
+  a_band_of_metrics :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      met_valid |-> ##(TSupWr - TMet) written.band == $past(
+      band_ref, TSupWr - TMet
+  ));
 
   // ---------------------------------------------------------------------------
   // Events
@@ -114,6 +146,11 @@ bind tqm_sup tqm_sup_chk u_sup_chk (
     .ev_cold     (csr.ev_cold),
     .ev_diverge  (csr.ev_diverge),
     .wr_valid    (seg.wr_valid),
+    .wr_data     (seg.wr_data),
+    .met_valid   (met.valid),
+    .band_hi     (met.band_hi),
+    .band_lo     (met.band_lo),
+    .car_freq    (met.car_freq),
     .mode        (mode.mode),
     .save        (mode.save),
     .restore     (mode.restore),
