@@ -1005,6 +1005,8 @@ band_edge_ci       ci     ``band_edge`` channels 0 to 3, 16-QAM at ±14 % and
                           counted
 band_pass_ci       ci     ``band_edge`` channels 4 to 6, the same at +2 % and
                           ±10 %, LOCKED within the run and no COLD
+band_edge18        long   ``band_edge18``, 16-QAM at +18 % with the sweep at
+                          position 0, 1 and 7 MBd, never LOCKED
 false_lock         long   ``false_lock``, 16-QAM at +18 % with the sweep on,
                           LOCKED within 400,000 symbols after at least one COLD
 diverge_ci         ci     ``diverge``, every step shift 0, DIVERGE and COLD
