@@ -49,11 +49,12 @@ Field       Format              Meaning                                      Res
 ``hold``    unsigned 8          freeze hangover count H                      0
 ``div``     unsigned 9          consecutive diverged symbols                 0
 ``frozen``  unsigned 12         consecutive symbols with ``gate.freeze``     0
+``band``    1                   band-edge check of the previous symbol       0
 ==========  ==================  ===========================================  ======
 
 The packed struct ``sup_ctx_t`` of ``tqm_sup_pkg`` holds the fields in the
-order ``timer``, ``hold``, ``div``, ``frozen`` from the most significant bit
-down, 53 bits in all (``SupCtxW``).
+order ``timer``, ``hold``, ``div``, ``frozen``, ``band`` from the most
+significant bit down, 54 bits in all (``SupCtxW``).
 
 Transitions
 ~~~~~~~~~~~
@@ -61,9 +62,11 @@ Transitions
 The decision uses ``cfg.lock``, ``gate.impulse``, ``gate.loss`` and
 ``gate.freeze`` of the slot (``TGate``), ``met.err_short``,
 ``met.mer_db``, ``met.mer_new``, ``met.fd_lock``, ``met.sweep_expired``,
-``met.tap_energy``, ``met.cma_cost`` and ``met.band_ok`` (``TMet``),
-``mode.saved_valid`` of the channel, and the channel's bit of
-``csr.enable`` sampled at ``TSupWr``.
+``met.tap_energy``, ``met.cma_cost``, ``met.band_hi``, ``met.band_lo`` and
+``met.car_freq`` (``TMet``), ``mode.saved_valid`` of the channel, and the
+channel's bit of ``csr.enable`` sampled at ``TSupWr``. ``band`` is the
+context bit of the Band-Edge Check in the Recovery chapter, formed from the
+metrics of the channel's previous symbol.
 
 The new count is t = ``timer`` + 1, saturated at 2^24 - 1, and every test
 of a count uses t. All comparisons are unsigned. A window is a symbol with
@@ -79,16 +82,16 @@ OFF      every symbol                                                     ACQUIR
 ACQUIRE  t >= 2048, ``mer_db`` >= ``lock_mer`` - 768 and ``fd_lock``      TRACK
          (``fd_lock`` is not required at 32- and 128-QAM)
 ACQUIRE  ``sweep_expired``                                                COLD
-TRACK    a window reaches the lock MER and ``band_ok`` is set             LOCKED
-TRACK    a window reaches the lock MER and ``band_ok`` is clear           COLD
+TRACK    a window reaches the lock MER and ``band`` is set                LOCKED
+TRACK    a window reaches the lock MER and ``band`` is clear              COLD
 TRACK    a window with t >= 3072 (t >= 4096 at 256-QAM)                   ACQUIRE
 TRACK    ``track_timeout`` is not 0 and t >= 256 ``track_timeout``        COLD
 LOCKED   ``err_short`` > ``loss_err`` or ``gate.loss``, with              WARM
          ``saved_valid`` set
 LOCKED   ``err_short`` > ``loss_err`` or ``gate.loss``, with              COLD
          ``saved_valid`` clear
-WARM     t >= 1536, a window reaches the lock MER and ``band_ok`` is set  LOCKED
-WARM     t >= 1536, a window reaches the lock MER and ``band_ok`` is      COLD
+WARM     t >= 1536, a window reaches the lock MER and ``band`` is set     LOCKED
+WARM     t >= 1536, a window reaches the lock MER and ``band`` is         COLD
          clear
 WARM     a window with t >= 2560                                          COLD
 WARM     ``track_timeout`` is not 0 and t >= 256 ``track_timeout``        COLD
@@ -281,9 +284,10 @@ Cycle   Step
 ======  ================================================================
 41      context data, reset values on ``init``
 45      slicer result captured
-48      metrics captured
-49      threshold comparisons
-50      next state and counts
+48      metrics captured, D, S and f of the band-edge check
+49      threshold comparisons, f asr(S, 10)
+50      next state and counts, D - T
+51      ``band`` for the context write
 52      output beat
 54      mode flops, status, events and context write
 ======  ================================================================
