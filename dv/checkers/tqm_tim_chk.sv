@@ -14,6 +14,9 @@ module tqm_tim_chk
     input logic                   rd_valid,
     input logic                   wr_valid,
     input tim_ctx_t               wr_data,
+    input logic                   line_rd_valid,
+    input logic                   line_wr_valid,
+    input line_t                  line_wr_data,
     input logic                   req_valid,
     input logic     [WinOffW-1:0] req_off,
     input logic                   mix_valid,
@@ -65,6 +68,8 @@ module tqm_tim_chk
   // ---------------------------------------------------------------------------
   a_read_data :
   assert property (rd_valid == $past(slot_valid, TTimRd + 1));
+  a_line_read :
+  assert property (line_rd_valid == $past(slot_valid, TLineRd + 1));
   a_request :
   assert property (req_valid == ($past(slot_valid, TWinMid) || $past(slot_valid, TWinOn)));
   a_window :
@@ -81,6 +86,8 @@ module tqm_tim_chk
   assert property (need_valid == $past(slot_valid, TNeed));
   a_write :
   assert property (wr_valid == $past(slot_valid, TTimWr));
+  a_line_write :
+  assert property (line_wr_valid == $past(slot_valid, TLineWr));
 
   // ---------------------------------------------------------------------------
   // Ranges
@@ -107,6 +114,8 @@ module tqm_tim_chk
   assert property (need_valid |-> !$isunknown({need_consumed, need_count}));
   a_known_write :
   assert property (wr_valid |-> !$isunknown(wr_data));
+  a_known_line :
+  assert property (line_wr_valid |-> !$isunknown(line_wr_data));
 
 endmodule
 
@@ -119,6 +128,9 @@ bind tqm_tim tqm_tim_chk u_tqm_tim_chk (
     .rd_valid     (seg.rd_valid),
     .wr_valid     (seg.wr_valid),
     .wr_data      (seg.wr_data),
+    .line_rd_valid(seg_line.rd_valid),
+    .line_wr_valid(seg_line.wr_valid),
+    .line_wr_data (seg_line.wr_data),
     .req_valid    (win.req_valid),
     .req_off      (win.req_off),
     .mix_valid    (mixwin.valid),

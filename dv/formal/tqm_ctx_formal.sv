@@ -8,7 +8,7 @@ module tqm_ctx_formal
   import tqm_pkg::*;
 #(
     parameter  int unsigned Channels = 2,
-    localparam int unsigned NumSeg   = 7,
+    localparam int unsigned NumSeg   = 8,
     localparam int unsigned SegW     = 2
 ) (
     input logic                          clk,
@@ -50,9 +50,28 @@ module tqm_ctx_formal
   localparam int unsigned SegCar = 4;
   localparam int unsigned SegSlc = 5;
   localparam int unsigned SegSup = 6;
+  localparam int unsigned SegLine = 7;
 
-  localparam int unsigned SegRd[NumSeg] = '{TTimRd, TAgcRd, TEqRd, TCoefRd, TCarRd, TSlcRd, TSupRd};
-  localparam int unsigned SegWr[NumSeg] = '{TTimWr, TAgcWr, TEqWr, TCoefWr, TCarWr, TSlcWr, TSupWr};
+  localparam int unsigned SegRd[NumSeg] = '{
+      TTimRd,
+      TAgcRd,
+      TEqRd,
+      TCoefRd,
+      TCarRd,
+      TSlcRd,
+      TSupRd,
+      TLineRd
+  };
+  localparam int unsigned SegWr[NumSeg] = '{
+      TTimWr,
+      TAgcWr,
+      TEqWr,
+      TCoefWr,
+      TCarWr,
+      TSlcWr,
+      TSupWr,
+      TLineWr
+  };
 
   // ---------------------------------------------------------------------------
   // Unit under proof
@@ -70,6 +89,7 @@ module tqm_ctx_formal
   tqm_seg_if #(.Width(SegW)) seg_car ();
   tqm_seg_if #(.Width(SegW)) seg_slc ();
   tqm_seg_if #(.Width(SegW)) seg_sup ();
+  tqm_seg_if #(.Width(SegW)) seg_line ();
 
   logic s_ready;
   logic m_valid;
@@ -99,6 +119,7 @@ module tqm_ctx_formal
   assign seg_car.wr_valid = seg_wr_valid[SegCar];
   assign seg_slc.wr_valid = seg_wr_valid[SegSlc];
   assign seg_sup.wr_valid = seg_wr_valid[SegSup];
+  assign seg_line.wr_valid = seg_wr_valid[SegLine];
   assign seg_tim.wr_data = seg_wr_data[SegTim];
   assign seg_agc.wr_data = seg_wr_data[SegAgc];
   assign seg_eq.wr_data = seg_wr_data[SegEq];
@@ -106,11 +127,13 @@ module tqm_ctx_formal
   assign seg_car.wr_data = seg_wr_data[SegCar];
   assign seg_slc.wr_data = seg_wr_data[SegSlc];
   assign seg_sup.wr_data = seg_wr_data[SegSup];
+  assign seg_line.wr_data = seg_wr_data[SegLine];
 
   logic [NumSeg-1:0] seg_rd_valid;
   logic [NumSeg-1:0][SegW-1:0] seg_rd_data;
 
   assign seg_rd_valid = {
+    seg_line.rd_valid,
     seg_sup.rd_valid,
     seg_slc.rd_valid,
     seg_car.rd_valid,
@@ -120,6 +143,7 @@ module tqm_ctx_formal
     seg_tim.rd_valid
   };
   assign seg_rd_data = {
+    seg_line.rd_data,
     seg_sup.rd_data,
     seg_slc.rd_data,
     seg_car.rd_data,
@@ -131,6 +155,7 @@ module tqm_ctx_formal
 
   tqm_ctx #(
       .TimW    (SegW),
+      .LineW   (SegW),
       .AgcW    (SegW),
       .EqW     (SegW),
       .CoefRowW(SegW),
@@ -155,6 +180,7 @@ module tqm_ctx_formal
       .need    (need),
       .beat    (beat),
       .seg_tim (seg_tim),
+      .seg_line(seg_line),
       .seg_agc (seg_agc),
       .seg_eq  (seg_eq),
       .seg_coef(seg_coef),

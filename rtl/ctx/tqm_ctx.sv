@@ -7,6 +7,7 @@ module tqm_ctx
   import tqm_ctx_pkg::*;
 #(
     parameter int unsigned TimW     = 8,
+    parameter int unsigned LineW    = 8,
     parameter int unsigned AgcW     = 8,
     parameter int unsigned EqW      = 8,
     parameter int unsigned CoefRowW = 8,
@@ -34,6 +35,7 @@ module tqm_ctx
            tqm_need_if.dst                  need,
            tqm_beat_if.dst                  beat,
            tqm_seg_if.store                 seg_tim,
+           tqm_seg_if.store                 seg_line,
            tqm_seg_if.store                 seg_agc,
            tqm_seg_if.store                 seg_eq,
            tqm_seg_if.store                 seg_coef,
@@ -145,6 +147,7 @@ module tqm_ctx
   // ---------------------------------------------------------------------------
   tqm_ctx_store #(
       .TimW    (TimW),
+      .LineW   (LineW),
       .AgcW    (AgcW),
       .EqW     (EqW),
       .CoefRowW(CoefRowW),
@@ -160,6 +163,7 @@ module tqm_ctx
       .restart_run(restart_run),
       .saved_valid(saved_valid),
       .seg_tim    (seg_tim),
+      .seg_line   (seg_line),
       .seg_agc    (seg_agc),
       .seg_eq     (seg_eq),
       .seg_coef   (seg_coef),

@@ -7,6 +7,7 @@ module tqm_ctx_store
   import tqm_ctx_pkg::*;
 #(
     parameter int unsigned TimW     = 8,
+    parameter int unsigned LineW    = 8,
     parameter int unsigned AgcW     = 8,
     parameter int unsigned EqW      = 8,
     parameter int unsigned CoefRowW = 8,
@@ -22,6 +23,7 @@ module tqm_ctx_store
     input  logic            [Channels-1:0] restart_run,
     output logic            [Channels-1:0] saved_valid,
            tqm_seg_if.store                seg_tim,
+           tqm_seg_if.store                seg_line,
            tqm_seg_if.store                seg_agc,
            tqm_seg_if.store                seg_eq,
            tqm_seg_if.store                seg_coef,
@@ -63,6 +65,19 @@ module tqm_ctx_store
       .phase(phase),
       .hist (hist),
       .seg  (seg_tim)
+  );
+
+  tqm_ctx_seg #(
+      .Width   (LineW),
+      .Channels(Channels),
+      .RdOff   (TLineRd),
+      .WrOff   (TLineWr)
+  ) u_line (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .phase(phase),
+      .hist (hist),
+      .seg  (seg_line)
   );
 
   tqm_ctx_seg #(

@@ -52,16 +52,18 @@ package tqm_pkg;
   // its write data at cycle W and the context store writes in that cycle.
   // Single-port RAM segments keep their read and write cycles on distinct
   // slot phases.
-  localparam int unsigned TTimRd     = 0;   // TIM read address, phase 0
+  localparam int unsigned TTimRd     = 0;   // TIM read address (flops)
   localparam int unsigned TCarRd     = 1;   // CAR read address (flops)
   localparam int unsigned TAgcRd     = 12;  // AGC read address (flops)
+  localparam int unsigned TLineRd    = 17;  // TIM line read address, phase 1
+  localparam int unsigned TLineWr    = 19;  // TIM line write, phase 3
   localparam int unsigned TEqRd      = 22;  // EQ read address, phase 2
   localparam int unsigned TCoefRd    = 23;  // COEF read address, phase 3
   localparam int unsigned TCoefWr    = 32;  // COEF live row write, phase 0
   localparam int unsigned TCoefSave  = 33;  // COEF saved row write, phase 1
   localparam int unsigned TAgcWr     = 34;  // AGC write
   localparam int unsigned TSlcRd     = 34;  // SLC read address (flops)
-  localparam int unsigned TTimWr     = 38;  // TIM write, phase 2
+  localparam int unsigned TTimWr     = 38;  // TIM write
   localparam int unsigned TSupRd     = 40;  // SUP read address (flops)
   localparam int unsigned TSlcWr     = 50;  // SLC write
   localparam int unsigned TEqWr      = 51;  // EQ write, phase 3

@@ -10,6 +10,7 @@ module tqm_tim
     input logic             rst_n,
           tqm_slot_if.dst   slot,
           tqm_seg_if.unit   seg,
+          tqm_seg_if.unit   seg_line,
           tqm_win_if.req    win,
           tqm_mixwin_if.dst mixwin,
           tqm_pair_if.src   interp,
@@ -127,8 +128,6 @@ module tqm_tim
 
   integ_t integ_late;
   cplx_t  prev_late;
-  line_t  line_mf;
-  keep_t  line_keep;
 
   tqm_tim_hold #(
       .data_t(integ_t),
@@ -152,27 +151,31 @@ module tqm_tim
       .q    (prev_late)
   );
 
+  // ---------------------------------------------------------------------------
+  // Line read, reset values on init
+  // ---------------------------------------------------------------------------
+  logic  init_line;
+  line_t line;
+  used_t line_used;
+
   tqm_tim_hold #(
-      .data_t(line_t),
+      .data_t(logic),
       .Depth (5)
-  ) u_hold_line_mf (
+  ) u_hold_init (
       .clk  (clk),
       .rst_n(rst_n),
       .start(vld[1]),
-      .d    (ctx.line),
-      .q    (line_mf)
+      .d    (init_s1),
+      .q    (init_line)
   );
 
-  tqm_tim_hold #(
-      .data_t(keep_t),
-      .Depth (4)
-  ) u_hold_line_keep (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .start(vld[21]),
-      .d    (keep_t'(line_mf[LineLen-3:0])),
-      .q    (line_keep)
-  );
+  assign line = line_t'(init_line ? '0 : seg_line.rd_data);
+
+  always_ff @(posedge clk) begin
+    if (vld[TLineRd+1]) begin
+      line_used <= line[LineLen-2:0];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Sample positions
@@ -241,7 +244,7 @@ module tqm_tim
   // ---------------------------------------------------------------------------
   // Interpolator
   // ---------------------------------------------------------------------------
-  cplx_t z, z_mid, z_on_late, z_mid_late;
+  cplx_t z, z_mid;
 
   tqm_tim_farrow u_farrow (
       .clk(clk),
@@ -260,28 +263,6 @@ module tqm_tim
   assign interp.pair.mid = z_mid;
   assign interp.pair.on  = z;
 
-  tqm_tim_hold #(
-      .data_t(cplx_t),
-      .Depth (5)
-  ) u_hold_z_on (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .start(vld[19]),
-      .d    (z),
-      .q    (z_on_late)
-  );
-
-  tqm_tim_hold #(
-      .data_t(cplx_t),
-      .Depth (4)
-  ) u_hold_z_mid (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .start(vld[22]),
-      .d    (z_mid),
-      .q    (z_mid_late)
-  );
-
   // ---------------------------------------------------------------------------
   // Matched filter, mid vector in cycle 18 and on-time vector in cycle 19
   // ---------------------------------------------------------------------------
@@ -294,11 +275,11 @@ module tqm_tim
     if (vld[19]) begin
       mf_in[1] = z_mid;
       for (int k = 2; k < MfTaps; k++) begin
-        mf_in[k] = line_mf[k-2];
+        mf_in[k] = line_used[k-2];
       end
     end else begin
       for (int k = 1; k < MfTaps; k++) begin
-        mf_in[k] = line_mf[k-1];
+        mf_in[k] = line[k-1];
       end
     end
   end
@@ -396,6 +377,12 @@ module tqm_tim
   assign met.tim_freq = $unsigned(tim_freq);
 
   // ---------------------------------------------------------------------------
+  // Line write, straight after the on-time vector
+  // ---------------------------------------------------------------------------
+  assign seg_line.wr_valid = vld[TLineWr];
+  assign seg_line.wr_data = {line_used[LineLen-3:0], z_mid, z};
+
+  // ---------------------------------------------------------------------------
   // Context write and sample accounting
   // ---------------------------------------------------------------------------
   tim_ctx_t             ctx_wr;
@@ -403,11 +390,6 @@ module tqm_tim
 
   always_ff @(posedge clk) begin
     if (vld[37]) begin
-      ctx_wr.line[0] <= z_on_late;
-      ctx_wr.line[1] <= z_mid_late;
-      for (int k = 2; k < LineLen; k++) begin
-        ctx_wr.line[k] <= line_keep[k-2];
-      end
       ctx_wr.prev  <= y_on_late;
       ctx_wr.integ <= integ_hold;
       ctx_wr.step  <= step_next;

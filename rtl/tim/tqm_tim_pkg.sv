@@ -27,14 +27,13 @@ package tqm_tim_pkg;
   // ---------------------------------------------------------------------------
   typedef logic signed [IntegW-1:0] integ_t;
   typedef cplx_t [LineLen-1:0] line_t;  // line[0] newest
-  typedef cplx_t [LineLen-3:0] keep_t;  // entries kept by the write
+  typedef cplx_t [LineLen-2:0] used_t;  // entries the on-time vector uses
   typedef cplx_t [MfTaps-1:0] mf_vec_t;  // newest first
 
   // ---------------------------------------------------------------------------
-  // Context segment
+  // Context segments, loop state and matched-filter line
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    line_t            line;
     cplx_t            prev;   // scaled on-time sample of the last symbol
     integ_t           integ;
     logic [PosW-1:0]  step;
@@ -42,5 +41,6 @@ package tqm_tim_pkg;
   } tim_ctx_t;
 
   localparam int unsigned TimCtxW = $bits(tim_ctx_t);
+  localparam int unsigned TimLineW = $bits(line_t);
 
 endpackage

@@ -66,13 +66,14 @@ module tqm_top
   tqm_beat_if   beat_link ();
   tqm_snap_if   snap_link ();
 
-  tqm_seg_if #(.Width(tqm_tim_pkg::TimCtxW)) seg_tim ();
-  tqm_seg_if #(.Width(tqm_agc_pkg::AgcCtxW)) seg_agc ();
-  tqm_seg_if #(.Width(tqm_eq_pkg::EqCtxW))   seg_eq ();
-  tqm_seg_if #(.Width(tqm_eq_pkg::CoefRowW)) seg_coef ();
-  tqm_seg_if #(.Width(tqm_car_pkg::CarCtxW)) seg_car ();
-  tqm_seg_if #(.Width(tqm_slc_pkg::SlcCtxW)) seg_slc ();
-  tqm_seg_if #(.Width(tqm_sup_pkg::SupCtxW)) seg_sup ();
+  tqm_seg_if #(.Width(tqm_tim_pkg::TimCtxW))  seg_tim ();
+  tqm_seg_if #(.Width(tqm_tim_pkg::TimLineW)) seg_line ();
+  tqm_seg_if #(.Width(tqm_agc_pkg::AgcCtxW))  seg_agc ();
+  tqm_seg_if #(.Width(tqm_eq_pkg::EqCtxW))    seg_eq ();
+  tqm_seg_if #(.Width(tqm_eq_pkg::CoefRowW))  seg_coef ();
+  tqm_seg_if #(.Width(tqm_car_pkg::CarCtxW))  seg_car ();
+  tqm_seg_if #(.Width(tqm_slc_pkg::SlcCtxW))  seg_slc ();
+  tqm_seg_if #(.Width(tqm_sup_pkg::SupCtxW))  seg_sup ();
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -126,6 +127,7 @@ module tqm_top
   // ---------------------------------------------------------------------------
   tqm_ctx #(
       .TimW    (tqm_tim_pkg::TimCtxW),
+      .LineW   (tqm_tim_pkg::TimLineW),
       .AgcW    (tqm_agc_pkg::AgcCtxW),
       .EqW     (tqm_eq_pkg::EqCtxW),
       .CoefRowW(tqm_eq_pkg::CoefRowW),
@@ -149,6 +151,7 @@ module tqm_top
       .need    (need_link.dst),
       .beat    (beat_link.dst),
       .seg_tim (seg_tim.store),
+      .seg_line(seg_line.store),
       .seg_agc (seg_agc.store),
       .seg_eq  (seg_eq.store),
       .seg_coef(seg_coef.store),
@@ -171,19 +174,20 @@ module tqm_top
   );
 
   tqm_tim u_tim (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .slot  (slot_link.dst),
-      .seg   (seg_tim.unit),
-      .win   (win_link.req),
-      .mixwin(mixwin_link.dst),
-      .interp(interp_link.src),
-      .mf    (mf_link.src),
-      .scaled(scaled_link.dst),
-      .gate  (gate_link.dst),
-      .need  (need_link.src),
-      .met   (met_link.tim),
-      .csr   (csr_link.tim)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .slot    (slot_link.dst),
+      .seg     (seg_tim.unit),
+      .seg_line(seg_line.unit),
+      .win     (win_link.req),
+      .mixwin  (mixwin_link.dst),
+      .interp  (interp_link.src),
+      .mf      (mf_link.src),
+      .scaled  (scaled_link.dst),
+      .gate    (gate_link.dst),
+      .need    (need_link.src),
+      .met     (met_link.tim),
+      .csr     (csr_link.tim)
   );
 
   // ---------------------------------------------------------------------------

@@ -9,7 +9,7 @@ module tqm_ctx_tb;
   // Build
   // ---------------------------------------------------------------------------
   localparam int unsigned Channels = NumCh;
-  localparam int unsigned NumSeg = 7;
+  localparam int unsigned NumSeg = 8;
   localparam int unsigned MaxSegW = 520;
   localparam int unsigned Cycles = 24000;
 
@@ -20,9 +20,11 @@ module tqm_ctx_tb;
   localparam int unsigned SegCar = 4;
   localparam int unsigned SegSlc = 5;
   localparam int unsigned SegSup = 6;
+  localparam int unsigned SegLine = 7;
 
-  // TIM and COEF exceed the flop limit, so they run on the macro models
-  localparam int unsigned TimW = 300;
+  // LINE and COEF exceed the flop limit, so they run on the macro models
+  localparam int unsigned TimW = 120;
+  localparam int unsigned LineW = 300;
   localparam int unsigned AgcW = 20;
   localparam int unsigned EqW = 40;
   localparam int unsigned CoefRowW = MaxSegW;
@@ -30,9 +32,27 @@ module tqm_ctx_tb;
   localparam int unsigned SlcW = 16;
   localparam int unsigned SupW = 24;
 
-  localparam int unsigned SegWidth[NumSeg] = '{TimW, AgcW, EqW, CoefRowW, CarW, SlcW, SupW};
-  localparam int unsigned SegRd[NumSeg] = '{TTimRd, TAgcRd, TEqRd, TCoefRd, TCarRd, TSlcRd, TSupRd};
-  localparam int unsigned SegWr[NumSeg] = '{TTimWr, TAgcWr, TEqWr, TCoefWr, TCarWr, TSlcWr, TSupWr};
+  localparam int unsigned SegWidth[NumSeg] = '{TimW, AgcW, EqW, CoefRowW, CarW, SlcW, SupW, LineW};
+  localparam int unsigned SegRd[NumSeg] = '{
+      TTimRd,
+      TAgcRd,
+      TEqRd,
+      TCoefRd,
+      TCarRd,
+      TSlcRd,
+      TSupRd,
+      TLineRd
+  };
+  localparam int unsigned SegWr[NumSeg] = '{
+      TTimWr,
+      TAgcWr,
+      TEqWr,
+      TCoefWr,
+      TCarWr,
+      TSlcWr,
+      TSupWr,
+      TLineWr
+  };
 
   typedef logic [MaxSegW-1:0] seg_word_t;
 
@@ -60,9 +80,11 @@ module tqm_ctx_tb;
   tqm_seg_if #(.Width(CarW)) seg_car ();
   tqm_seg_if #(.Width(SlcW)) seg_slc ();
   tqm_seg_if #(.Width(SupW)) seg_sup ();
+  tqm_seg_if #(.Width(LineW)) seg_line ();
 
   tqm_ctx #(
       .TimW    (TimW),
+      .LineW   (LineW),
       .AgcW    (AgcW),
       .EqW     (EqW),
       .CoefRowW(CoefRowW),
@@ -87,6 +109,7 @@ module tqm_ctx_tb;
       .need    (need),
       .beat    (beat),
       .seg_tim (seg_tim),
+      .seg_line(seg_line),
       .seg_agc (seg_agc),
       .seg_eq  (seg_eq),
       .seg_coef(seg_coef),
@@ -114,6 +137,7 @@ module tqm_ctx_tb;
     seg_rd_valid[SegCar] = seg_car.rd_valid;
     seg_rd_valid[SegSlc] = seg_slc.rd_valid;
     seg_rd_valid[SegSup] = seg_sup.rd_valid;
+    seg_rd_valid[SegLine] = seg_line.rd_valid;
     seg_rd_data[SegTim] = MaxSegW'(seg_tim.rd_data);
     seg_rd_data[SegAgc] = MaxSegW'(seg_agc.rd_data);
     seg_rd_data[SegEq] = MaxSegW'(seg_eq.rd_data);
@@ -121,6 +145,7 @@ module tqm_ctx_tb;
     seg_rd_data[SegCar] = MaxSegW'(seg_car.rd_data);
     seg_rd_data[SegSlc] = MaxSegW'(seg_slc.rd_data);
     seg_rd_data[SegSup] = MaxSegW'(seg_sup.rd_data);
+    seg_rd_data[SegLine] = MaxSegW'(seg_line.rd_data);
   end
 
   assign seg_tim.wr_valid = seg_wr_valid[SegTim];
@@ -130,6 +155,7 @@ module tqm_ctx_tb;
   assign seg_car.wr_valid = seg_wr_valid[SegCar];
   assign seg_slc.wr_valid = seg_wr_valid[SegSlc];
   assign seg_sup.wr_valid = seg_wr_valid[SegSup];
+  assign seg_line.wr_valid = seg_wr_valid[SegLine];
   assign seg_tim.wr_data = TimW'(seg_wr_data[SegTim]);
   assign seg_agc.wr_data = AgcW'(seg_wr_data[SegAgc]);
   assign seg_eq.wr_data = EqW'(seg_wr_data[SegEq]);
@@ -137,6 +163,7 @@ module tqm_ctx_tb;
   assign seg_car.wr_data = CarW'(seg_wr_data[SegCar]);
   assign seg_slc.wr_data = SlcW'(seg_wr_data[SegSlc]);
   assign seg_sup.wr_data = SupW'(seg_wr_data[SegSup]);
+  assign seg_line.wr_data = LineW'(seg_wr_data[SegLine]);
 
   // ---------------------------------------------------------------------------
   // Reference state

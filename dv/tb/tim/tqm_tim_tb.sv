@@ -21,6 +21,7 @@ module tqm_tim_tb;
 
   tqm_slot_if slot ();
   tqm_seg_if #(.Width(TimCtxW)) seg ();
+  tqm_seg_if #(.Width(TimLineW)) seg_line ();
   tqm_win_if win ();
   tqm_mixwin_if mixwin ();
   tqm_pair_if interp ();
@@ -32,19 +33,20 @@ module tqm_tim_tb;
   tqm_csr_if csr ();
 
   tqm_tim dut (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .slot  (slot),
-      .seg   (seg),
-      .win   (win),
-      .mixwin(mixwin),
-      .interp(interp),
-      .mf    (mf),
-      .scaled(scaled),
-      .gate  (gate),
-      .need  (need),
-      .met   (met),
-      .csr   (csr)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .slot    (slot),
+      .seg     (seg),
+      .seg_line(seg_line),
+      .win     (win),
+      .mixwin  (mixwin),
+      .interp  (interp),
+      .mf      (mf),
+      .scaled  (scaled),
+      .gate    (gate),
+      .need    (need),
+      .met     (met),
+      .csr     (csr)
   );
 
   // ---------------------------------------------------------------------------
@@ -147,11 +149,13 @@ module tqm_tim_tb;
     logic [NeedW-1:0]   consumed;
     logic [NeedW-1:0]   need;
     tim_ctx_t           ctx_out;
+    line_t              line_out;
     logic [31:0]        tim_freq;
   } rec_t;
 
   rec_t     recs   [    $];
   tim_ctx_t store  [NumCh];
+  line_t    lines  [NumCh];
   longint   base   [NumCh];
   int       now;
   int       errors;
@@ -163,15 +167,18 @@ module tqm_tim_tb;
   function automatic rec_t reference(int ch, slot_t s, logic freeze, int issue);
     rec_t     r;
     tim_ctx_t ctx;
+    line_t    line;
     longint p, step, pos_mid, pos_on, mu_mid, mu_on, integ, step_next, corr, raw, e;
     int kp, ki;
     longint h[MfUnique], d[2];
     mix_t [3:0] win_mid, win_on;
     cplx_t u_mid[MfTaps], u_on[MfTaps];
 
-    ctx = store[ch];
+    ctx  = store[ch];
+    line = lines[ch];
     if (s.init) begin
       ctx = '0;
+      line = '0;
       ctx.step = s.cfg.tim_step;
     end
 
@@ -204,10 +211,10 @@ module tqm_tim_tb;
     u_on[0]  = r.z_on;
     u_on[1]  = r.z_mid;
     for (int k = 1; k < MfTaps; k++) begin
-      u_mid[k] = ctx.line[k-1];
+      u_mid[k] = line[k-1];
     end
     for (int k = 2; k < MfTaps; k++) begin
-      u_on[k] = ctx.line[k-2];
+      u_on[k] = line[k-2];
     end
     r.f_mid = mf_ref(u_mid, h);
     r.f_on  = mf_ref(u_on, h);
@@ -251,10 +258,10 @@ module tqm_tim_tb;
     r.ctx_out.step = PosW'(step_next);
     r.ctx_out.integ = IntegW'(integ);
     r.ctx_out.prev = r.f_on;
-    r.ctx_out.line[0] = r.z_on;
-    r.ctx_out.line[1] = r.z_mid;
+    r.line_out[0] = r.z_on;
+    r.line_out[1] = r.z_mid;
     for (int k = 2; k < LineLen; k++) begin
-      r.ctx_out.line[k] = ctx.line[k-2];
+      r.line_out[k] = line[k-2];
     end
     r.tim_freq = 32'(integ);
     return r;
@@ -290,10 +297,15 @@ module tqm_tim_tb;
     c.step  = $urandom_range(StepMax, StepMin);
     c.integ = $urandom;
     c.prev  = $urandom;
-    for (int k = 0; k < LineLen; k++) begin
-      c.line[k] = $urandom;
-    end
     return c;
+  endfunction
+
+  function automatic line_t random_line();
+    line_t l;
+    for (int k = 0; k < LineLen; k++) begin
+      l[k] = $urandom;
+    end
+    return l;
   endfunction
 
   function automatic void check(logic ok, string what, int issue, string detail);
@@ -316,6 +328,8 @@ module tqm_tim_tb;
     slot.slot = '0;
     seg.rd_valid = 1'b0;
     seg.rd_data = '0;
+    seg_line.rd_valid = 1'b0;
+    seg_line.rd_data = '0;
     mixwin.valid = 1'b0;
     mixwin.smp = '0;
     scaled.valid = 1'b0;
@@ -331,6 +345,7 @@ module tqm_tim_tb;
     end
     for (int ch = 0; ch < NumCh; ch++) begin
       store[ch] = random_ctx();
+      lines[ch] = random_line();
       base[ch] = 0;
       amp_shift[ch] = $urandom_range(3);
     end
@@ -391,6 +406,11 @@ module tqm_tim_tb;
                 ));
           store[recs[n].ch] = seg.wr_data;
         end
+        if (age == TLineWr) begin
+          check(seg_line.wr_valid && seg_line.wr_data == recs[n].line_out, "line write",
+                recs[n].issue, $sformatf("%h expected %h", seg_line.wr_data, recs[n].line_out));
+          lines[recs[n].ch] = seg_line.wr_data;
+        end
         if (age == TMet) begin
           check(met.tim_freq == recs[n].tim_freq, "tim_freq", recs[n].issue, $sformatf(
                 "%h expected %h", met.tim_freq, recs[n].tim_freq));
@@ -402,10 +422,13 @@ module tqm_tim_tb;
 
       // inputs of cycle now + 1
       now++;
-      slot.valid   <= 1'b0;
+      slot.valid <= 1'b0;
       seg.rd_valid <= 1'b0;
+      seg.rd_data <= 'x;
+      seg_line.rd_valid <= 1'b0;
+      seg_line.rd_data <= 'x;
       mixwin.valid <= 1'b0;
-      gate.valid   <= 1'b0;
+      gate.valid <= 1'b0;
       scaled.valid <= 1'b0;
 
       if (now % SlotCycles == 0 && issued < NumIssues && $urandom_range(6) != 0) begin
@@ -427,6 +450,10 @@ module tqm_tim_tb;
         if (age == TTimRd + 1) begin
           seg.rd_valid <= 1'b1;
           seg.rd_data  <= store[recs[n].ch];
+        end
+        if (age == TLineRd + 1) begin
+          seg_line.rd_valid <= 1'b1;
+          seg_line.rd_data  <= lines[recs[n].ch];
         end
         if (age == TMixMid || age == TMixOn) begin
           automatic mix_t [3:0] w;
