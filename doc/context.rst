@@ -38,8 +38,8 @@ Port                Direction  Use
 ``win``             buffer     interpolation windows
 ``need``            dst        samples consumed and needed per symbol
 ``beat``            dst        output beat of a symbol at ``TOut``
-``seg_*``           store      context segments TIM, AGC, EQ, COEF, CAR,
-                               SLC and SUP
+``seg_*``           store      context segments TIM, LINE, AGC, EQ, COEF,
+                               CAR, SLC and SUP
 ==================  =========  ==============================================
 
 The unit takes the parameters below.
@@ -48,6 +48,7 @@ The unit takes the parameters below.
 Parameter       Default       Meaning
 ==============  ============  ================================================
 ``TimW``        8             TIM segment width, bits
+``LineW``       8             LINE segment width
 ``AgcW``        8             AGC segment width
 ``EqW``         8             EQ segment width
 ``CoefRowW``    8             COEF row width (one of two rows per channel)
@@ -57,9 +58,10 @@ Parameter       Default       Meaning
 ``Channels``    ``NumCh``     channels served, 2 to 16
 ==============  ============  ================================================
 
-The top passes each unit's ``<Unit>CtxW`` as the segment width. Channel
-numbers are 0 to Channels - 1. An input beat whose ``s_id`` is not below
-Channels is treated as a beat for a disabled channel.
+The top passes each unit's ``<Unit>CtxW`` as the segment width, and
+``TimLineW`` as the LINE width. Channel numbers are 0 to Channels - 1. An
+input beat whose ``s_id`` is not below Channels is treated as a beat for a
+disabled channel.
 
 Slot Phase
 ==========
@@ -225,9 +227,12 @@ Context Store
 =============
 
 Each unit's context is held in one segment, with one row per channel. The
-unit never supplies a row. The store writes a segment at the row of the
-channel that its own slot record names for the segment's write cycle, so a
-slot can touch no other channel's context.
+timing unit has a second segment (LINE) for its matched-filter line, which is
+read just before the filter needs it and written back as soon as the new line
+is formed, so the line is not carried through the pipeline between the read
+and the write of the loop state. A unit never supplies a row. The store writes
+a segment at the row of the channel that its own slot record names for the
+segment's write cycle, so a slot can touch no other channel's context.
 
 Segments
 --------
@@ -240,7 +245,8 @@ t0 + R + 1. The write takes place at the write offset W when the unit raises
 =========  ===========  ================  ============  =======================
 Segment    Read offset  Write offset      Rows          Storage
 =========  ===========  ================  ============  =======================
-TIM        0 (ph 0)     38 (ph 2)         Channels      single-port RAM
+TIM        0            38                Channels      flops
+LINE       17 (ph 1)    19 (ph 3)         Channels      single-port RAM
 CAR        1 (ph 1)     52 (ph 0)         Channels      single-port RAM
 AGC        12           34                Channels      flops
 EQ         22 (ph 2)    51 (ph 3)         Channels      single-port RAM
@@ -345,13 +351,14 @@ The arrays of a 16-channel build map as follows.
 Array          Size                     Implementation
 =============  =======================  =====================================
 sample banks   4 x 128 x 24             flops, one-read one-write
-TIM            16 x ``TimW``            ``fakeram7_64x256`` when over 4,096
+LINE           16 x ``LineW``           ``fakeram7_64x256``, 3 macros for
+                                        736 bits
 EQ             16 x ``EqW``             ``fakeram7_64x256`` when over 4,096
 CAR            16 x ``CarW``            ``fakeram7_64x256`` when over 4,096
 COEF           32 x ``CoefRowW``        ``fakeram7_64x256``, 8 macros for
                                         1,920 bits
-AGC, SLC,      16 x width               flops
-SUP
+TIM, AGC,      16 x width               flops
+SLC, SUP
 queues         128 x 40                 ``fakeregfile_128x64``
 =============  =======================  =====================================
 

@@ -20,27 +20,31 @@ symbol.
 Context
 ~~~~~~~
 
-The unit keeps the fields below in its context segment. The store reads them
-at ``TTimRd`` (cycle 0) and the unit writes them back at ``TTimWr``
-(cycle 38). On a slot with ``init`` set the read data is ignored and the
-reset values are used instead.
+The unit keeps its context in two segments. The loop state (TIM) is read at
+``TTimRd`` (cycle 0) and written back at ``TTimWr`` (cycle 38). The
+matched-filter line (LINE) is read at ``TLineRd`` (cycle 17), one cycle
+before the filter takes the mid vector, and written back at ``TLineWr``
+(cycle 19), as soon as the on-time interpolant completes the new line. On a
+slot with ``init`` set the read data of both segments is ignored and the
+reset values are used instead. The following table lists the fields.
 
-=========  =====================  =========================================  ==============
-Field      Format                 Meaning                                    Reset
-=========  =====================  =========================================  ==============
-``frac``   U0.24                  fraction P of the last on-time position    0
-``step``   U8.24                  step S of this symbol, samples per T/2     ``tim_step``
-``integ``  signed 32, 2^-32       loop integrator I, samples per T/2         0
-``prev``   complex 16             AGC-scaled on-time sample of the last      0
-                                  symbol
-``line``   23 complex 16          matched-filter delay line L[0..22],        0
-                                  L[0] newest
-=========  =====================  =========================================  ==============
+=========  =======  =====================  =========================================  ==============
+Field      Segment  Format                 Meaning                                    Reset
+=========  =======  =====================  =========================================  ==============
+``frac``   TIM      U0.24                  fraction P of the last on-time position    0
+``step``   TIM      U8.24                  step S of this symbol, samples per T/2     ``tim_step``
+``integ``  TIM      signed 32, 2^-32       loop integrator I, samples per T/2         0
+``prev``   TIM      complex 16             AGC-scaled on-time sample of the last      0
+                                           symbol
+``line``   LINE     23 complex 16          matched-filter delay line L[0..22],        0
+                                           L[0] newest
+=========  =======  =====================  =========================================  ==============
 
-The packed struct ``tim_ctx_t`` of ``tqm_tim_pkg`` holds the fields in the
-order ``line``, ``prev``, ``integ``, ``step``, ``frac`` from the most
-significant bit down, 856 bits in all (``TimCtxW``). Element k of ``line``
-lies at bits 32 k + 120 and up, and every complex word holds Q above I.
+The packed struct ``tim_ctx_t`` of ``tqm_tim_pkg`` holds the TIM fields in
+the order ``prev``, ``integ``, ``step``, ``frac`` from the most significant
+bit down, 120 bits in all (``TimCtxW``). The LINE row is ``line_t``, 736 bits
+(``TimLineW``), with element k at bits 32 k and up. Every complex word holds
+Q above I.
 
 Sample Positions
 ~~~~~~~~~~~~~~~~
@@ -104,8 +108,8 @@ and each output folds the symmetric taps before the multiply:
 * f = rsat(sum over k = 0..11 of h[k] (u[k] + u[23 - k]), 15, 16)
 
 The sum is exact (36 bits signed is enough for any register values). The
-unit passes the pair (f_mid, f_on) to the AGC at ``TMf``, and the line
-written back is [z_on, z_mid, L[0], ..., L[20]].
+unit passes the pair (f_mid, f_on) to the AGC at ``TMf``, and writes back the
+line [z_on, z_mid, L[0], ..., L[20]] at ``TLineWr``.
 
 The reset values of the four banks are root-raised-cosine taps sampled at
 T/2, at the times (k - 11.5) / 2 symbols, with the roll-off factors of the
@@ -173,7 +177,7 @@ symbol starts from what is left:
 Both counts are reported at ``TNeed`` (cycle 38), consumed is at most 24 and
 need at most 27. The context store advances the read base by consumed, and
 the next symbol issues only when need samples are in the buffer. The unit
-writes P', S', I', y_on as the new y_prev and the new line at ``TTimWr``.
+writes P', S', I' and y_on as the new y_prev at ``TTimWr``.
 
 Loop Gain Presets
 ~~~~~~~~~~~~~~~~~
@@ -221,21 +225,22 @@ Interfaces
 
 The unit connects to the engine through the interfaces below.
 
-==========  ==========================  ========  =================================
-Port        Interface                   Cycle     Content
-==========  ==========================  ========  =================================
-``slot``    ``tqm_slot_if.dst``         0         slot descriptor
-``seg``     ``tqm_seg_if.unit``         1, 38     context read data and write
-``win``     ``tqm_win_if.req``          3, 4      window offsets
-``mixwin``  ``tqm_mixwin_if.dst``       9, 10     mixed windows
-``interp``  ``tqm_pair_if.src``         19        (z_mid, z_on)
-``mf``      ``tqm_pair_if.src``         26        (f_mid, f_on)
-``gate``    ``tqm_gate_if.dst``         24        freeze of the slot
-``scaled``  ``tqm_pair_if.dst``         29        (y_mid, y_on)
-``need``    ``tqm_need_if.src``         38        consumed and need
-``met``     ``tqm_met_if.tim``          48        ``tim_freq``
-``csr``     ``tqm_csr_if.tim``          static    ``mf_coef``
-==========  ==========================  ========  =================================
+============  ==========================  ========  =================================
+Port          Interface                   Cycle     Content
+============  ==========================  ========  =================================
+``slot``      ``tqm_slot_if.dst``         0         slot descriptor
+``seg``       ``tqm_seg_if.unit``         1, 38     loop state read data and write
+``seg_line``  ``tqm_seg_if.unit``         18, 19    line read data and write
+``win``       ``tqm_win_if.req``          3, 4      window offsets
+``mixwin``    ``tqm_mixwin_if.dst``       9, 10     mixed windows
+``interp``    ``tqm_pair_if.src``         19        (z_mid, z_on)
+``mf``        ``tqm_pair_if.src``         26        (f_mid, f_on)
+``gate``      ``tqm_gate_if.dst``         24        freeze of the slot
+``scaled``    ``tqm_pair_if.dst``         29        (y_mid, y_on)
+``need``      ``tqm_need_if.src``         38        consumed and need
+``met``       ``tqm_met_if.tim``          48        ``tim_freq``
+``csr``       ``tqm_csr_if.tim``          static    ``mf_coef``
+============  ==========================  ========  =================================
 
 Pipeline
 ~~~~~~~~
@@ -246,18 +251,19 @@ following table gives the cycle after issue at which each step takes place.
 ======  ================================================================
 Cycle   Step
 ======  ================================================================
-0       descriptor registered, context read address
-1       context data, reset values on ``init``, P_mid
+0       descriptor registered, loop state read address
+1       loop state data, reset values on ``init``, P_mid
 2       P_on
 3, 4    mid and on-time window requests
 9, 10   mid and on-time windows enter the interpolator
+17      line read address
 18, 19  mid and on-time vectors enter the matched filter
-19      interpolator pair to the AGC
+19      interpolator pair to the AGC, line write
 24      freeze decision registered
 26      matched-filter pair to the AGC
 29      scaled pair from the AGC, detector
 33      integrator update
-38      consumed and need, context write
+38      consumed and need, loop state write
 48      ``met.tim_freq``
 ======  ================================================================
 
@@ -268,3 +274,9 @@ multipliers per component (17 by 16 bits) used in the same way, so the 48
 products of a symbol take 24 multipliers. The detector adds two 16 by 16
 multipliers, 32 in all. The matched-filter sum is a tree of four adder
 levels over the 12 products and the rounding constant.
+
+A new slot enters every 4 cycles, so a value used n cycles after it arrives
+passes through about n / 4 registers. The 736-bit line is therefore read
+only in cycle 17 and written back in cycle 19. Its read data feeds the mid
+vector in cycle 18, and one register keeps L[0] to L[21] for the on-time
+vector and the write in cycle 19.
