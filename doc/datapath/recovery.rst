@@ -367,13 +367,15 @@ Phase-Jump Detector
 
 The jump detector (``tqm_car_jump``) works on the raw phase error pd of the
 carrier chapter while the loop runs in CAR_DD. A 90-degree jump of the
-carrier leaves the decisions rotated and the smoothed error at rest, but as
-the jump passes the matched filter and the FFE, each symbol turns by 0 to 45
-degrees before its decision flips and by -45 to 0 degrees after. The raw
-error is therefore positive and then negative for a +90-degree jump, and the
-opposite for a -90-degree jump. A correlator over L = 16 symbols with the
-kernel +1 over the older half and -1 over the newer half is matched to this
-doublet.
+carrier leaves the decisions turned by a quarter and the smoothed error at
+rest, because the constellation is symmetric under that turn. Only the
+symbols whose matched-filter and FFE span contains the jump carry it. A
+symbol with a part F of its filtered energy after a +90-degree jump is turned
+by atan(F / (1 - F)), so its raw error is positive while F < 1/2 and negative
+once its decision has flipped. The order is reversed for a -90-degree jump.
+A correlator over L = 16 symbols with the kernel +1 over the older half and
+-1 over the newer half is matched to this doublet. Its measured limits are
+given at the end of this section.
 
 State
 ^^^^^
@@ -440,10 +442,47 @@ Threshold
 For noise alone c is the sum of 16 errors of mean magnitude m, with a
 standard deviation near 5 m, so the threshold of 32 m lies more than 6
 standard deviations out. At the lock MER of 16-QAM (15 dB) the pd noise is
-about 40 LSB (m about 8 after narrowing) against a doublet of about 120 after
-narrowing for the 4 symbols nearest the jump. Higher constellations have a
-larger margin, because K_d grows with Es faster than the noise. The floor of
-64 stops a detection on quantization noise alone.
+about 40 LSB, or m near 8 after narrowing. The floor of 64 stops a detection
+on quantization noise alone. A doublet crosses the threshold only when both
+of its lobes are large, which needs a jump well away from a symbol instant
+(see Limits).
+
+Limits
+^^^^^^
+
+A turn of +θ with the part F gives the same symbol as a turn of
+-(90 - θ) with the part 1 - F, so one symbol does not show the direction,
+and only the order of the two lobes does. A jump close to a symbol instant
+turns that symbol by about 45 degrees, which gives an error of random sign,
+and its neighbours by a few degrees only. That is less than the noise and
+the intersymbol interference that the split adds.
+
+The shape of a jump was measured on the bit-exact model in the locked
+symbols of ``phase_jump_ci``, ``phase_jump_p90`` and ``phase_jump_m90`` (26
+jumps at 16-QAM and 25 dB Es/N0, 44 at 256-QAM and 31.4 dB), whose stimulus
+places every jump at the peak of a transmitted pulse, and on
+``phase_jump_fa`` without jumps (197,957 locked symbols at 16-QAM and
+178,501 at 256-QAM, 7 MBd). The floating-point receiver gave the same shapes
+on ``phase_jump_ci``. The error energy is the sum of the squared slicer error
+over 3 symbols, in units of its mean over the 64 symbols before. The direction was
+taken as the sign of a kernel of +1 over the older and -1 over the newer
+half, 2 to 16 symbols long, at the largest of 5 positions around the jump.
+The following table gives the results.
+
+=======================================  ==============  ==============
+Measure                                  16-QAM          256-QAM
+=======================================  ==============  ==============
+Largest error energy near a jump         6.8 to 23.7     2.5 to 39
+Jumps with an error energy below 7       2 of 26         29 of 44
+Largest error energy without a jump      6.3             5.9
+Jumps given the right direction          11 to 17 of 26  16 to 21 of 44
+=======================================  ==============  ==============
+
+The sign of the raw error around a jump is therefore near chance for the
+direction at both constellations, with or without clipping of the large
+errors, and the error energy alone separates jumps from noise at 16-QAM only.
+No rule on pd and the slicer error was found that reports every jump of these
+cases with its direction.
 
 Pipeline
 ^^^^^^^^
