@@ -121,10 +121,10 @@ Field             Bits  Signed  Meaning
 ``jump_seen``     1     no      ``phase_jump`` of the channel's previous symbol
 ``jump_dir``      1     no      ``phase_dir`` of the channel's previous symbol
 ``fd``            177   mixed   frequency detector state ``fd_state_t``
-``jump``          274   mixed   phase-jump detector state ``jump_state_t``
+``jump``          197   mixed   phase-jump detector state ``jump_state_t``
 ================  ====  ======  =====================================================
 
-The segment is 629 bits wide (``CarCtxW``), so a 16-channel build holds it in
+The segment is 552 bits wide (``CarCtxW``), so a 16-channel build holds it in
 macros. The mixer's f_c of the channel is always the ``coarse`` field rounded
 to 24 bits plus the sweep offset of the slot that wrote it, because both are
 written in every slot.
@@ -160,12 +160,13 @@ cycles are given in the following table.
 Block       Start     ``clear``                  ``hold``
 ==========  ========  =========================  ============================
 fd          TY        ``init`` or not CAR_FD     ``gate.freeze``
-jump        TSlc + 2  ``init`` or not CAR_DD     ``gate.freeze``
+jump        TSlc + 2  ``init`` or not LOCKED     ``gate.freeze``
 sweep       TCarRd+1  none                       none
 ==========  ========  =========================  ============================
 
 The frequency detector takes y and the ``fd`` state read at TCarRd, and the
-jump detector takes pd of this symbol and the ``jump`` state. Both finish
+jump detector takes pd and the slicer error e of this symbol and the ``jump``
+state. Both finish
 after TMet, so their results enter the segment at TCarWr and reach the loop
 and the metrics at the channel's next slot. The sweep control takes the
 channel, ``slot.mode.state``, ``cfg.sweep``, ``cfg.rate_ratio``, the

@@ -365,17 +365,18 @@ A skip bit only shortens a later pass, so neither bound depends on it.
 Phase-Jump Detector
 ~~~~~~~~~~~~~~~~~~~
 
-The jump detector (``tqm_car_jump``) works on the raw phase error pd of the
-carrier chapter while the loop runs in CAR_DD. A 90-degree jump of the
-carrier leaves the decisions turned by a quarter and the smoothed error at
-rest, because the constellation is symmetric under that turn. Only the
-symbols whose matched-filter and FFE span contains the jump carry it. A
-symbol with a part F of its filtered energy after a +90-degree jump is turned
-by atan(F / (1 - F)), so its raw error is positive while F < 1/2 and negative
-once its decision has flipped. The order is reversed for a -90-degree jump.
-A correlator over L = 16 symbols with the kernel +1 over the older half and
--1 over the newer half is matched to this doublet. Its measured limits are
-given at the end of this section.
+The jump detector (``tqm_car_jump``) works on the slicer error e and the raw
+phase error pd of the carrier chapter while the channel is LOCKED. A
+90-degree jump of the carrier leaves the decisions turned by a quarter and
+the smoothed error at rest, because the constellation is symmetric under
+that turn. Only the symbols whose matched-filter and FFE span contains the
+jump carry it. A symbol with a part F of its filtered energy after a
++90-degree jump is turned by atan(F / (1 - F)), which gives a burst of large
+slicer errors over two to five symbols. The raw error of the burst is
+positive while F < 1/2 and negative once the decision has flipped, and the
+order is reversed for a -90-degree jump. The detector finds the burst in the
+error energy of three symbols against its running mean and takes the
+direction from the sign of a four-symbol doublet of pd around the burst.
 
 State
 ^^^^^
@@ -386,66 +387,67 @@ significant bit down. All fields are 0 after reset and on a cleared slot.
 ==========  ==================  ==============================================
 Field       Format              Meaning
 ==========  ==================  ==============================================
-``x``       16 x signed 12      narrowed errors, x[0] newest, x[15] oldest
-``snew``    signed 16           sum of x[0] to x[7]
-``sold``    signed 16           sum of x[8] to x[15]
-``mag``     unsigned 16         running magnitude M, 16 times the mean \|x\|
-``peak``    signed 17           largest correlation G of the watch
-``watch``   unsigned 5          watch count W
-``hold``    unsigned 6          hold-off count H
-``fill``    unsigned 6          active symbols since clear, up to 48
+``x``       4 x signed 12       narrowed phase errors, x[0] newest
+``u``       4 x unsigned 20     error energies, u[0] newest
+``mag``     unsigned 28         running mean M of u, 8 fraction bits
+``peak``    unsigned 21         largest energy sum P of the watch
+``up``      1 bit               direction at P
+``watch``   unsigned 3          watch count W
+``hold``    unsigned 5          hold-off count H
+``fill``    unsigned 11         active symbols since clear, up to 1,024
 ==========  ==================  ==============================================
 
-The word is 274 bits wide (``JumpStateW``). x[0] is in the least significant
-bits of ``x``.
+The word is 197 bits wide (``JumpStateW``). x[0] and u[0] are in the least
+significant bits of their fields.
 
 Update
 ^^^^^^
 
-``clear`` is high on a slot with ``init`` set or a carrier mode other than
-CAR_DD, and ``hold`` is ``gate.freeze``. A cleared slot returns the reset
-state, a held slot returns the state unchanged, and neither reports a jump.
-Otherwise, with e = rsat(pd, 2, 12):
+``clear`` is high on a slot with ``init`` set, a carrier mode other than
+CAR_DD or a sequencer state other than LOCKED, and ``hold`` is
+``gate.freeze``. A cleared slot returns the reset state, a held slot returns
+the state unchanged, and neither reports a jump. Otherwise the symbol gives
 
-  x'[0] = e,   x'[i] = x[i - 1] for i = 1 to 15
+  x = rsat(pd, 2, 12),   a = rsat(e.i, 2, 12),   b = rsat(e.q, 2, 12)
 
-  snew' = snew + e - x[7],   sold' = sold + x[7] - x[15]
+  u = (a\ :sup:`2` + b\ :sup:`2`) >> 4
 
-  c = sold' - snew'
+and with the stored words
 
-  M' = M + asr(16 \|x[15]\| - M, 5)
+  S = u[0] + u[1] + u[2]
 
-  fill' = min(fill + 1, 48)
+  D = x[3] + x[2] - x[0] - x
 
-so M follows the error that leaves the window and is not raised by the jump
-that is in it. The correlation of a doublet has side lobes of half its peak
-and the opposite sign, half a window before and after the peak. The detector
-therefore watches the correlation for 16 symbols from its first crossing of
-the threshold and reports the sign of the largest value. The watch starts
-when
+  M' = M + asr(256 u[3] - M, 8)
 
-  (W = 0) and (H = 0) and (fill' = 48) and (\|c\| > max(2 M', 64))
+  fill' = min(fill + 1, 1024)
 
-that is, when the correlation exceeds 32 times the mean error magnitude, and
-then W' = 15 and G' = c. While W > 0, W' = W - 1, and G' = c when \|c\| >
-\|G\| (G' = G otherwise). A jump is reported in the symbol with W = 1:
+S is the energy of the three symbols centred on u[1], and D is the doublet
+of the two symbols before that centre against the two after it. M follows
+the energy that leaves the stored words, so the burst does not raise its
+own threshold. The watch starts when
 
-  ``phase_jump`` = (W = 1),   ``phase_dir`` = ``phase_jump`` and (G' > 0)
+  (W = 0) and (H = 0) and (fill' = 1024) and (256 S > 20 M') and (S > 64)
+
+and then W' = 4, P' = S and ``up``' = (D > 0). While W > 0, W' = W - 1, and
+P' = S and ``up``' = (D > 0) when S > P. A jump is reported in the symbol
+with W = 1:
+
+  ``phase_jump`` = (W = 1),   ``phase_dir`` = ``phase_jump`` and ``up``'
 
 so ``phase_dir`` is 1 for +90 degrees and 0 without a jump. The hold-off is
-H' = 16 after a report and max(H - 1, 0) otherwise, which covers the trailing
-side lobe, so one jump is reported once, 15 symbols after the first crossing.
+H' = 16 after a report and max(H - 1, 0) otherwise. Finally the new x and u
+enter the stored words (x'[0] = x, x'[i] = x[i - 1], and the same for u).
 
 Threshold
 ^^^^^^^^^
 
-For noise alone c is the sum of 16 errors of mean magnitude m, with a
-standard deviation near 5 m, so the threshold of 32 m lies more than 6
-standard deviations out. At the lock MER of 16-QAM (15 dB) the pd noise is
-about 40 LSB, or m near 8 after narrowing. The floor of 64 stops a detection
-on quantization noise alone. A doublet crosses the threshold only when both
-of its lobes are large, which needs a jump well away from a symbol instant
-(see Limits).
+The test 256 S > 20 M' asks for a three-symbol energy above 20 times the mean
+energy of one symbol, or 6.7 times its own mean. The mean settles within the
+1,024 symbols of the fill (to 98%). With a factor of 18 the detector gave 3
+false alarms in the locked symbols of ``phase_jump_fa``, and none with 20
+(see Limits). The floor of 64 stops a detection on quantization noise at a
+very high MER.
 
 Limits
 ^^^^^^
@@ -455,7 +457,9 @@ A turn of +θ with the part F gives the same symbol as a turn of
 and only the order of the two lobes does. A jump close to a symbol instant
 turns that symbol by about 45 degrees, which gives an error of random sign,
 and its neighbours by a few degrees only. That is less than the noise and
-the intersymbol interference that the split adds.
+the intersymbol interference that the split adds. At 256-QAM the slicer
+error of a turned symbol is bounded by the decision cell, so the burst is
+weak against the noise.
 
 The shape of a jump was measured on the bit-exact model in the locked
 symbols of ``phase_jump_ci``, ``phase_jump_p90`` and ``phase_jump_m90`` (26
@@ -463,11 +467,11 @@ jumps at 16-QAM and 25 dB Es/N0, 44 at 256-QAM and 31.4 dB), whose stimulus
 places every jump at the peak of a transmitted pulse, and on
 ``phase_jump_fa`` without jumps (197,957 locked symbols at 16-QAM and
 178,501 at 256-QAM, 7 MBd). The floating-point receiver gave the same shapes
-on ``phase_jump_ci``. The error energy is the sum of the squared slicer error
-over 3 symbols, in units of its mean over the 64 symbols before. The direction was
-taken as the sign of a kernel of +1 over the older and -1 over the newer
-half, 2 to 16 symbols long, at the largest of 5 positions around the jump.
-The following table gives the results.
+on ``phase_jump_ci``. The error energy is S over 3 M', here with the mean
+taken over the 64 symbols before. The direction was taken as the sign of a
+kernel of +1 over the older and -1 over the newer half, 2 to 16 symbols
+long, at the largest of 5 positions around the jump. The following table
+gives the results.
 
 =======================================  ==============  ==============
 Measure                                  16-QAM          256-QAM
@@ -478,11 +482,23 @@ Largest error energy without a jump      6.3             5.9
 Jumps given the right direction          11 to 17 of 26  16 to 21 of 44
 =======================================  ==============  ==============
 
-The sign of the raw error around a jump is therefore near chance for the
-direction at both constellations, with or without clipping of the large
-errors, and the error energy alone separates jumps from noise at 16-QAM only.
-No rule on pd and the slicer error was found that reports every jump of these
-cases with its direction.
+The detector was run on the same cases in the bit-exact model. The following
+table gives the jumps reported within 64 symbols, those with the right
+direction, and the reports without a jump.
+
+==============================  ==============  ==============
+Case                            16-QAM          256-QAM
+==============================  ==============  ==============
+``phase_jump_ci``, reported     8 of 8          2 of 8
+``phase_jump_ci``, direction    6 of 8          1 of 8
+p90 and m90, reported           18 of 18        21 of 36
+p90 and m90, direction          12 of 18        11 of 36
+``phase_jump_fa``, reports      0               0
+==============================  ==============  ==============
+
+The detector therefore reports every jump of these cases at 16-QAM and about
+half at 256-QAM, and the direction it gives for a jump at a symbol instant
+is little better than chance.
 
 Pipeline
 ^^^^^^^^

@@ -81,11 +81,11 @@ module tqm_car_jump_chk
   a_dir :
   assert property (out_valid && phase_dir |-> phase_jump);
   a_hold :
-  assert property (out_valid && phase_jump |-> state_out.hold == JumpCountW'(JumpHoldOff));
+  assert property (out_valid && phase_jump |-> state_out.hold == JumpHoldW'(JumpHoldOff));
   a_watch :
   assert property (out_valid |-> state_out.watch <= JumpWatchW'(JumpWatch));
   a_fill :
-  assert property (out_valid |-> state_out.fill <= JumpCountW'(JumpArm));
+  assert property (out_valid |-> state_out.fill <= JumpFillW'(JumpArm));
 
 endmodule
 

@@ -168,9 +168,9 @@ void Carrier::update(const cplx &y, const cplx &a, const cplx &e)
         ctx_.slope = 0;
     }
 
-    // Phase-jump detector on the raw error, cleared outside CAR_DD
-    const bool jump_clear = slot.init || slot.mode.car_mode != CAR_DD;
-    jump_ = jump_update(ctx_.jump, pd_, jump_clear, freeze_);
+    // Phase-jump detector on the raw and slicer errors, cleared outside LOCKED
+    const bool jump_clear = slot.init || slot.mode.car_mode != CAR_DD || state != SUP_LOCKED;
+    jump_ = jump_update(ctx_.jump, pd_, e, jump_clear, freeze_);
     ctx_.jump_seen = jump_.jump;
     ctx_.jump_dir = jump_.dir;
     const uint64_t phi1 = wrap((int64_t)phi0_ + asr(i2, 8) + p, 24);

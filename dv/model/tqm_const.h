@@ -115,14 +115,15 @@ constexpr uint32_t kSweepDefaultDwell = 512;     // 8,192 symbols
 // -----------------------------------------------------------------------------
 // Phase-jump detector
 // -----------------------------------------------------------------------------
-constexpr int kJumpLength            = 16;       // correlator window
-constexpr int kJumpNarrowShift       = 2;        // pd to x
+constexpr int kJumpTaps              = 4;        // stored symbols of x and u
+constexpr int kJumpNarrowShift       = 2;        // pd to x and error to a, b
 constexpr int kJumpNarrowWidth       = 12;
-constexpr int kJumpMagShift          = 5;        // M average
-constexpr int64_t kJumpFill          = 48;
-constexpr int64_t kJumpWatch         = 15;
+constexpr int kJumpEnergyShift       = 4;        // a^2 + b^2 to u
+constexpr int kJumpMagShift          = 8;        // M average and fraction
+constexpr int64_t kJumpArm           = 1024;
+constexpr int64_t kJumpWatch         = 4;
 constexpr int64_t kJumpHoldOff       = 16;
-constexpr int64_t kJumpMagFactor     = 2;        // threshold 2 M'
+constexpr int64_t kJumpFactor        = 20;       // threshold 20 M'/256 on S
 constexpr int64_t kJumpFloor         = 64;
 
 // -----------------------------------------------------------------------------

@@ -119,7 +119,7 @@ int64_t SweepControl::update(int state, bool fd_lock, const ChannelConfig &confi
 // -----------------------------------------------------------------------------
 // Phase-jump detector
 // -----------------------------------------------------------------------------
-JumpOutput jump_update(JumpState &state, int64_t pd, bool clear, bool hold)
+JumpOutput jump_update(JumpState &state, int64_t pd, const cplx &err, bool clear, bool hold)
 {
     JumpOutput out;
     if (clear) {
@@ -129,36 +129,42 @@ JumpOutput jump_update(JumpState &state, int64_t pd, bool clear, bool hold)
     if (hold)
         return out;
 
-    const int last = kJumpLength - 1;
-    const int half = kJumpLength / 2;
-    const int64_t e = rsat(pd, kJumpNarrowShift, kJumpNarrowWidth);
-    const int64_t leaving = state.x[last];
-    const int64_t middle = state.x[half - 1];
+    // Narrowed error and error energy of the new symbol
+    const int64_t x = rsat(pd, kJumpNarrowShift, kJumpNarrowWidth);
+    const int64_t a = rsat(err.i, kJumpNarrowShift, kJumpNarrowWidth);
+    const int64_t b = rsat(err.q, kJumpNarrowShift, kJumpNarrowWidth);
+    const int64_t u = (a * a + b * b) >> kJumpEnergyShift;
 
-    // Window and sums
-    for (int i = last; i > 0; --i)
-        state.x[i] = state.x[i - 1];
-    state.x[0] = e;
-    state.snew = state.snew + e - middle;
-    state.sold = state.sold + middle - leaving;
-    const int64_t c = state.sold - state.snew;
-    state.mag = state.mag + asr(16 * magnitude(leaving) - state.mag, kJumpMagShift);
-    state.fill = std::min(state.fill + 1, kJumpFill);
+    // Energy of the three stored symbols, doublet around the middle one
+    const int64_t s = state.u[0] + state.u[1] + state.u[2];
+    const bool up = state.x[3] + state.x[2] - state.x[0] - x > 0;
+    state.mag = state.mag + asr((state.u[3] << kJumpMagShift) - state.mag, kJumpMagShift);
+    state.fill = std::min(state.fill + 1, kJumpArm);
+    const bool over = (s << kJumpMagShift) > kJumpFactor * state.mag && s > kJumpFloor;
 
-    // Watch and report
+    // Watch for the largest energy and report
     const int64_t watch = state.watch;
-    if (watch == 0 && state.hold == 0 && state.fill == kJumpFill &&
-        magnitude(c) > std::max(kJumpMagFactor * state.mag, kJumpFloor)) {
+    if (watch == 0 && state.hold == 0 && state.fill == kJumpArm && over) {
         state.watch = kJumpWatch;
-        state.peak = c;
+        state.peak = s;
+        state.up = up;
     } else if (watch > 0) {
         state.watch = watch - 1;
-        if (magnitude(c) > magnitude(state.peak))
-            state.peak = c;
+        if (s > state.peak) {
+            state.peak = s;
+            state.up = up;
+        }
     }
     out.jump = watch == 1;
-    out.dir = out.jump && state.peak > 0;
+    out.dir = out.jump && state.up;
     state.hold = out.jump ? kJumpHoldOff : std::max<int64_t>(state.hold - 1, 0);
+
+    for (int i = kJumpTaps - 1; i > 0; --i) {
+        state.x[i] = state.x[i - 1];
+        state.u[i] = state.u[i - 1];
+    }
+    state.x[0] = x;
+    state.u[0] = u;
     return out;
 }
 

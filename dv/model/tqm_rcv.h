@@ -71,11 +71,11 @@ private:
 // Phase-jump detector
 // -----------------------------------------------------------------------------
 struct JumpState {
-    int64_t x[rules::kJumpLength] = {};
-    int64_t snew = 0;
-    int64_t sold = 0;
+    int64_t x[rules::kJumpTaps] = {};   // x[0] newest
+    int64_t u[rules::kJumpTaps] = {};
     int64_t mag = 0;
     int64_t peak = 0;
+    bool up = false;
     int64_t watch = 0;
     int64_t hold = 0;
     int64_t fill = 0;
@@ -86,6 +86,6 @@ struct JumpOutput {
     bool dir = false;
 };
 
-JumpOutput jump_update(JumpState &state, int64_t pd, bool clear, bool hold);
+JumpOutput jump_update(JumpState &state, int64_t pd, const cplx &err, bool clear, bool hold);
 
 }  // namespace tqm

@@ -83,9 +83,12 @@ ARM_SYMBOLS    = 1024       # AGC settling before impulse detection is armed
 HANGOVER       = 48
 FREEZE_MAX     = 1024
 BAND_AVERAGE   = 256
-JUMP_LENGTH    = 16
-JUMP_FILL      = 48
-JUMP_AVERAGE   = 32
+JUMP_TAPS      = 4          # stored symbols of phase error and energy
+JUMP_ARM       = 1024
+JUMP_AVERAGE   = 256
+JUMP_FACTOR    = 20.0       # energy of three symbols against the mean of one
+JUMP_WATCH     = 4
+JUMP_HOLD      = 16
 
 
 # =============================================================================
@@ -255,38 +258,41 @@ class Sweep:
 
 
 class JumpDetector:
-    """Antisymmetric correlator on the raw phase error."""
+    """Burst of slicer-error energy, with the raw phase error doublet for the direction."""
 
     def __init__(self):
         self.reset()
 
     def reset(self):
-        self.x = [0.0] * JUMP_LENGTH
+        self.x = [0.0] * JUMP_TAPS
+        self.u = [0.0] * JUMP_TAPS
         self.magnitude = 0.0
         self.peak = 0.0
+        self.up = False
         self.watch = 0
         self.hold = 0
         self.fill = 0
 
-    def update(self, error):
-        self.x = [error] + self.x[:-1]
-        half = JUMP_LENGTH // 2
-        correlation = sum(self.x[half:]) - sum(self.x[:half])
-        self.magnitude += (JUMP_LENGTH * abs(self.x[-1]) - self.magnitude) / JUMP_AVERAGE
-        self.fill = min(self.fill + 1, JUMP_FILL)
+    def update(self, error, energy):
+        total = sum(self.u[:3])
+        up = self.x[3] + self.x[2] - self.x[0] - error > 0.0
+        self.magnitude += (self.u[3] - self.magnitude) / JUMP_AVERAGE
+        self.fill = min(self.fill + 1, JUMP_ARM)
         report = None
         if self.watch > 0:
-            if abs(correlation) > abs(self.peak):
-                self.peak = correlation
+            if total > self.peak:
+                self.peak, self.up = total, up
             self.watch -= 1
             if self.watch == 0:
-                report = 1 if self.peak > 0 else -1
-                self.hold = JUMP_LENGTH
+                report = 1 if self.up else -1
+                self.hold = JUMP_HOLD
         elif self.hold > 0:
             self.hold -= 1
-        elif self.fill == JUMP_FILL and abs(correlation) > 2.0 * self.magnitude:
-            self.watch = JUMP_LENGTH - 1
-            self.peak = correlation
+        elif self.fill == JUMP_ARM and total > JUMP_FACTOR * self.magnitude:
+            self.watch = JUMP_WATCH
+            self.peak, self.up = total, up
+        self.x = [error] + self.x[:-1]
+        self.u = [energy] + self.u[:-1]
         return report
 
 
@@ -484,7 +490,9 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=
                     slope = 0.0
                 phase_integral += step
                 theta += kp * phase_error + phase_integral
-            jump_report = jump.update(phase_error) if state == "LOCKED" and not freeze else None
+            jump_report = None
+            if state == "LOCKED" and not freeze:
+                jump_report = jump.update(phase_error, abs(y - decision) ** 2)
             if state != "LOCKED":
                 jump.reset()
         else:

@@ -503,6 +503,7 @@ module tqm_car
   logic        fd_valid;
   jump_state_t jump_state;
   jump_state_t jump_next_q;
+  logic        jump_clear;
   logic        jump_valid;
   logic        phase_jump;
   logic        phase_dir;
@@ -528,13 +529,18 @@ module tqm_car
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  assign jump_clear = stage_q[SPd].init || stage_q[SPd].mode != CAR_DD
+      || stage_q[SPd].state != SUP_LOCKED;
+
   tqm_car_jump u_jump (
       .clk       (clk),
       .rst_n     (rst_n),
+      .err_valid (slc.valid),
+      .err       (slc.res.err),
       .in_valid  (stage_q[SPd].valid && at_cycle(TPd, phase_q)),
       .state_in  (stage_q[SPd].ctx.jump),
       .pd        (pd_q),
-      .clear     (stage_q[SPd].init || stage_q[SPd].mode != CAR_DD),
+      .clear     (jump_clear),
       .hold      (stage_q[SPd].freeze),
       .out_valid (jump_valid),
       .state_out (jump_state),

@@ -151,30 +151,34 @@ package tqm_rcv_pkg;
   // Phase-jump detector
   // ---------------------------------------------------------------------------
   localparam int unsigned LJump = 4;
-  localparam int unsigned JumpLen = 16;
-  localparam int unsigned JumpHalf = JumpLen / 2;
-  localparam int unsigned JumpW = 12;  // narrowed error
+  localparam int unsigned JumpTaps = 4;  // stored symbols
+  localparam int unsigned JumpW = 12;  // narrowed phase and slicer error
   localparam int unsigned JumpNarrow = 2;
-  localparam int unsigned JumpSumW = 16;
-  localparam int unsigned JumpMagW = 16;
-  localparam int unsigned JumpMagShift = 5;
-  localparam int unsigned JumpCountW = 6;
-  localparam int unsigned JumpHoldOff = 16;
-  localparam int unsigned JumpWatch = 15;  // symbols after the first crossing
-  localparam int unsigned JumpWatchW = 5;
-  localparam int unsigned JumpCorrW = JumpSumW + 1;
-  localparam int unsigned JumpArm = 48;
+  localparam int unsigned JumpSquareW = 2 * JumpW;
+  localparam int unsigned JumpEnergyShift = 4;
+  localparam int unsigned JumpEnergyW = 20;  // up to 2^19
+  localparam int unsigned JumpSumW = 21;  // three energies
+  localparam int unsigned JumpMagShift = 8;
+  localparam int unsigned JumpMagW = 28;  // M with 8 fraction bits
+  localparam int unsigned JumpLimitW = 32;
+  localparam int unsigned JumpFactor = 20;  // threshold 20 M' / 256
   localparam int unsigned JumpFloor = 64;
+  localparam int unsigned JumpArm = 1024;
+  localparam int unsigned JumpFillW = 11;
+  localparam int unsigned JumpHoldOff = 16;
+  localparam int unsigned JumpHoldW = 5;
+  localparam int unsigned JumpWatch = 4;  // symbols after the first crossing
+  localparam int unsigned JumpWatchW = 3;
 
   typedef struct packed {
-    logic [JumpLen-1:0][JumpW-1:0] x;      // entry 0 newest
-    logic signed [JumpSumW-1:0]    snew;
-    logic signed [JumpSumW-1:0]    sold;
-    logic [JumpMagW-1:0]           mag;
-    logic signed [JumpCorrW-1:0]   peak;
-    logic [JumpWatchW-1:0]         watch;
-    logic [JumpCountW-1:0]         hold;
-    logic [JumpCountW-1:0]         fill;
+    logic [JumpTaps-1:0][JumpW-1:0]       x;      // entry 0 newest
+    logic [JumpTaps-1:0][JumpEnergyW-1:0] u;
+    logic [JumpMagW-1:0]                  mag;
+    logic [JumpSumW-1:0]                  peak;
+    logic                                 up;
+    logic [JumpWatchW-1:0]                watch;
+    logic [JumpHoldW-1:0]                 hold;
+    logic [JumpFillW-1:0]                 fill;
   } jump_state_t;
 
   localparam int unsigned JumpStateW = $bits(jump_state_t);

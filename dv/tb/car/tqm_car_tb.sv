@@ -28,7 +28,7 @@ module tqm_car_tb;
   // ---------------------------------------------------------------------------
   // Recovery events of the tracking run, in symbols of the channel
   // ---------------------------------------------------------------------------
-  localparam int JumpAt = AcqSymbols + 1000;
+  localparam int JumpAt = AcqSymbols + 1500;  // the detector arms after 1,024 symbols
   localparam int JumpRamp = 8;
   localparam int FreezeAt = AcqSymbols + 2000;
   localparam int ChirpAt = FreezeAt - 200;
@@ -493,8 +493,9 @@ module tqm_car_tb;
     // detectors
     fd_model(fd_unpack(ctx.fd), yi, yq, qam, r.desc.init || mode != 1, r.freeze, fd_next, fd_err,
              fd_lock);
-    jump_model(jump_unpack(ctx.jump), pd, r.desc.init || mode != 2, r.freeze, jump_next, phase_jump,
-               phase_dir);
+    jump_model(jump_unpack(ctx.jump), pd, longint'($signed(r.e.i)), longint'($signed(r.e.q)),
+               r.desc.init || mode != 2 || r.desc.mode.state != SUP_LOCKED, r.freeze, jump_next,
+               phase_jump, phase_dir);
 
     // loop terms of the slot's state, with the detector state read
     third = r.desc.mode.state inside {SUP_LOCKED, SUP_WARM};

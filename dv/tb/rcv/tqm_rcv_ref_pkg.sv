@@ -199,17 +199,20 @@ package tqm_rcv_ref_pkg;
   // Jump detector reference
   // ---------------------------------------------------------------------------
   typedef struct {
-    longint x[16];
-    longint snew,  sold, mag, peak, watch, hold, fill;
+    longint x[4];
+    longint u[4];
+    longint mag,  peak, up, watch, hold, fill;
   } jump_model_t;
 
   function automatic jump_model_t jump_unpack(jump_state_t s);
     jump_model_t m;
-    for (int i = 0; i < 16; i++) m.x[i] = longint'($signed(s.x[i]));
-    m.snew  = longint'($signed(s.snew));
-    m.sold  = longint'($signed(s.sold));
+    for (int i = 0; i < 4; i++) begin
+      m.x[i] = longint'($signed(s.x[i]));
+      m.u[i] = longint'(s.u[i]);
+    end
     m.mag   = longint'(s.mag);
-    m.peak  = longint'($signed(s.peak));
+    m.peak  = longint'(s.peak);
+    m.up    = longint'(s.up);
     m.watch = longint'(s.watch);
     m.hold  = longint'(s.hold);
     m.fill  = longint'(s.fill);
@@ -218,55 +221,75 @@ package tqm_rcv_ref_pkg;
 
   function automatic jump_state_t jump_pack(jump_model_t m);
     jump_state_t s;
-    for (int i = 0; i < JumpLen; i++) s.x[i] = JumpW'(m.x[i]);
-    s.snew  = JumpSumW'(m.snew);
-    s.sold  = JumpSumW'(m.sold);
+    for (int i = 0; i < JumpTaps; i++) begin
+      s.x[i] = JumpW'(m.x[i]);
+      s.u[i] = JumpEnergyW'(m.u[i]);
+    end
     s.mag   = JumpMagW'(m.mag);
-    s.peak  = JumpCorrW'(m.peak);
+    s.peak  = JumpSumW'(m.peak);
+    s.up    = m.up[0];
     s.watch = JumpWatchW'(m.watch);
-    s.hold  = JumpCountW'(m.hold);
-    s.fill  = JumpCountW'(m.fill);
+    s.hold  = JumpHoldW'(m.hold);
+    s.fill  = JumpFillW'(m.fill);
     return s;
   endfunction
 
   function automatic bit jump_same(jump_model_t a, jump_model_t b);
-    for (int i = 0; i < 16; i++) if (a.x[i] != b.x[i]) return 0;
-    return a.snew == b.snew && a.sold == b.sold && a.mag == b.mag && a.peak == b.peak
-        && a.watch == b.watch && a.hold == b.hold && a.fill == b.fill;
+    for (int i = 0; i < 4; i++) if (a.x[i] != b.x[i] || a.u[i] != b.u[i]) return 0;
+    return a.mag == b.mag && a.peak == b.peak && a.up == b.up && a.watch == b.watch
+        && a.hold == b.hold && a.fill == b.fill;
   endfunction
 
-  task automatic jump_model(input jump_model_t s, input longint pd, input bit clear, input bit hold,
+  task automatic jump_model(input jump_model_t s, input longint pd, input longint err_i,
+                            input longint err_q, input bit clear, input bit hold,
                             output jump_model_t n, output bit jump, output bit dir);
-    longint e, c, oldest, limit;
+    longint x, a, b, u, sum;
+    bit up, over;
     jump = 0;
     dir  = 0;
     if (clear) begin
       n = '{default: 0};
-      for (int i = 0; i < 16; i++) n.x[i] = 0;
+      for (int i = 0; i < 4; i++) begin
+        n.x[i] = 0;
+        n.u[i] = 0;
+      end
       return;
     end
     n = s;
     if (hold) return;
-    e = rsat(pd, 2, 12);
-    oldest = s.x[15];
-    for (int i = 15; i > 0; i--) n.x[i] = s.x[i-1];
-    n.x[0] = e;
-    n.snew = s.snew + e - s.x[7];
-    n.sold = s.sold + s.x[7] - s.x[15];
-    c = n.sold - n.snew;
-    n.mag = s.mag + asr(16 * (oldest < 0 ? -oldest : oldest) - s.mag, 5);
-    n.fill = s.fill + 1 > 48 ? 48 : s.fill + 1;
-    limit = 2 * n.mag > 64 ? 2 * n.mag : 64;
-    if (s.watch == 0 && s.hold == 0 && n.fill == 48 && (c > limit || -c > limit)) begin
-      n.watch = 15;
-      n.peak  = c;
+
+    x = rsat(pd, 2, 12);
+    a = rsat(err_i, 2, 12);
+    b = rsat(err_q, 2, 12);
+    u = (a * a + b * b) >>> 4;
+
+    sum = s.u[0] + s.u[1] + s.u[2];
+    up = s.x[3] + s.x[2] - s.x[0] - x > 0;
+    n.mag = s.mag + asr(s.u[3] * 256 - s.mag, 8);
+    n.fill = s.fill + 1 > 1024 ? 1024 : s.fill + 1;
+    over = sum * 256 > 20 * n.mag && sum > 64;
+
+    if (s.watch == 0 && s.hold == 0 && n.fill == 1024 && over) begin
+      n.watch = 4;
+      n.peak  = sum;
+      n.up    = longint'(up);
     end else if (s.watch > 0) begin
       n.watch = s.watch - 1;
-      if ((c < 0 ? -c : c) > (s.peak < 0 ? -s.peak : s.peak)) n.peak = c;
+      if (sum > s.peak) begin
+        n.peak = sum;
+        n.up   = longint'(up);
+      end
     end
     jump = s.watch == 1;
-    dir = jump && n.peak > 0;
+    dir = jump && n.up != 0;
     n.hold = jump ? 16 : (s.hold > 0 ? s.hold - 1 : 0);
+
+    for (int i = 3; i > 0; i--) begin
+      n.x[i] = s.x[i-1];
+      n.u[i] = s.u[i-1];
+    end
+    n.x[0] = x;
+    n.u[0] = u;
   endtask
 
   // ---------------------------------------------------------------------------

@@ -75,6 +75,8 @@ module tqm_rcv_tb;
       .expired   (sw_expired)
   );
 
+  logic                    jp_err_valid;
+  cplx_t                   jp_err;
   logic                    jp_in_valid;
   jump_state_t             jp_state_in;
   logic signed [DataW-1:0] jp_pd;
@@ -88,6 +90,8 @@ module tqm_rcv_tb;
   tqm_car_jump u_jump (
       .clk       (clk),
       .rst_n     (rst_n),
+      .err_valid (jp_err_valid),
+      .err       (jp_err),
       .in_valid  (jp_in_valid),
       .state_in  (jp_state_in),
       .pd        (jp_pd),
@@ -415,10 +419,18 @@ module tqm_rcv_tb;
   // ---------------------------------------------------------------------------
   jump_state_t jump_ctx;
 
-  task automatic jump_slot(input longint pd, input bit clear, input bit hold, output bit jump,
-                           output bit dir);
+  // The slicer error leads pd by two cycles, as in the carrier unit.
+  task automatic jump_slot(input longint pd, input longint err_i, input longint err_q,
+                           input bit clear, input bit hold, output bit jump, output bit dir);
     jump_model_t want;
     bit want_jump, want_dir;
+    jp_err_valid <= 1'b1;
+    jp_err.i <= DataW'(err_i);
+    jp_err.q <= DataW'(err_q);
+    @(posedge clk);
+    jp_err_valid <= 1'b0;
+    jp_err <= '0;
+    @(posedge clk);
     jp_in_valid <= 1'b1;
     jp_state_in <= jump_ctx;
     jp_pd <= DataW'(pd);
@@ -428,7 +440,7 @@ module tqm_rcv_tb;
     jp_in_valid <= 1'b0;
     repeat (LJump) @(posedge clk);
     #0;
-    jump_model(jump_unpack(jump_ctx), pd, clear, hold, want, want_jump, want_dir);
+    jump_model(jump_unpack(jump_ctx), pd, err_i, err_q, clear, hold, want, want_jump, want_dir);
     if (!jp_out_valid || !jump_same(
             jump_unpack(jp_state_out), want
         ) || jp_jump != want_jump || jp_dir != want_dir) begin
@@ -441,39 +453,54 @@ module tqm_rcv_tb;
     dir = jp_dir;
   endtask
 
+  function automatic longint random_word();
+    longint word = longint'($urandom_range(0, 65535)) - 32768;
+    if ($urandom_range(0, 1) == 0) word = word >>> $urandom_range(0, 12);
+    return word;
+  endfunction
+
+  function automatic longint noise(real sigma);
+    return longint'($floor(sigma * gauss() + 0.5));
+  endfunction
+
   task automatic jump_test();
     bit jump, dir;
-    int found, dirs, at;
-    real amp;
+    int found, dirs, at, centre;
+    real amp, sign;
 
     $display("jump: random words");
-    for (int k = 0; k < 4000; k++) begin
-      longint pd = longint'($urandom_range(0, 65535)) - 32768;
-      if ($urandom_range(0, 1) == 0) pd = pd >>> $urandom_range(0, 10);
-      jump_slot(pd, $urandom_range(0, 299) == 0, $urandom_range(0, 15) == 0, jump, dir);
-    end
+    for (int k = 0; k < 6000; k++)
+      jump_slot(random_word(), random_word(), random_word(), $urandom_range(0, 2999) == 0,
+                $urandom_range(0, 15) == 0, jump, dir);
 
+    // Error burst of a +90 degree jump centred on symbol 1500 of every 2000,
+    // then of a -90 degree jump, with the phase-error doublet around it.
     foreach (amp_list[index]) begin
       amp = amp_list[index];
-      $display("jump: doublets of %0.0f in noise", amp);
-      jump_slot(0, 1'b1, 1'b0, jump, dir);
+      $display("jump: bursts of %0.0f sigma in noise", amp);
+      jump_slot(0, 0, 0, 1'b1, 1'b0, jump, dir);
       found = 0;
       dirs  = 0;
-      for (int k = 0; k < 4000; k++) begin
-        longint pd = longint'($floor(40.0 * gauss() + 0.5));
-        int phase = k % 1000;
-        // Doublet of a +90 degree jump at 500, of a -90 degree jump at 1500 and so on.
-        real sign = (k / 1000) % 2 == 0 ? 1.0 : -1.0;
-        if (phase >= 497 && phase < 500) pd += longint'(sign * amp * real'(phase - 496) / 3.0);
-        if (phase >= 500 && phase < 503) pd -= longint'(sign * amp * real'(503 - phase) / 3.0);
-        jump_slot(pd, 1'b0, 1'b0, jump, dir);
+      for (int k = 0; k < 8000; k++) begin
+        longint pd = noise(40.0);
+        longint err_i = noise(100.0);
+        longint err_q = noise(100.0);
+        centre = k % 2000 - 1500;
+        sign   = (k / 2000) % 2 == 0 ? 1.0 : -1.0;
+        if (centre >= -1 && centre <= 1) begin
+          err_i += longint'(($urandom_range(0, 1) == 0 ? 100.0 : -100.0) * amp);
+          err_q += longint'(($urandom_range(0, 1) == 0 ? 100.0 : -100.0) * amp);
+        end
+        if (centre == -2 || centre == -1) pd += longint'(sign * 400.0);
+        if (centre == 1 || centre == 2) pd -= longint'(sign * 400.0);
+        jump_slot(pd, err_i, err_q, 1'b0, 1'b0, jump, dir);
         if (jump) begin
           found++;
-          at = phase;
+          at = centre;
           if (dir == (sign > 0.0)) dirs++;
-          if (at < 505 || at > 530) begin
+          if (at < 1 || at > 10) begin
             errors++;
-            $error("jump: detection at symbol %0d of the period", at);
+            $error("jump: detection at symbol %0d from the burst", at);
           end
         end
       end
@@ -484,10 +511,10 @@ module tqm_rcv_tb;
     end
 
     $display("jump: noise only");
-    jump_slot(0, 1'b1, 1'b0, jump, dir);
+    jump_slot(0, 0, 0, 1'b1, 1'b0, jump, dir);
     found = 0;
     for (int k = 0; k < 20000; k++) begin
-      jump_slot(longint'($floor(40.0 * gauss() + 0.5)), 1'b0, 1'b0, jump, dir);
+      jump_slot(noise(40.0), noise(100.0), noise(100.0), 1'b0, 1'b0, jump, dir);
       if (jump) found++;
     end
     if (found != 0) begin
@@ -496,7 +523,7 @@ module tqm_rcv_tb;
     end
   endtask
 
-  real amp_list[2] = '{400.0, 2000.0};
+  real amp_list[2] = '{4.0, 10.0};
 
   // ---------------------------------------------------------------------------
   // Main
@@ -506,6 +533,8 @@ module tqm_rcv_tb;
     fd_in_valid = 1'b0;
     sw_in_valid = 1'b0;
     sw_restart = '0;
+    jp_err_valid = 1'b0;
+    jp_err = '0;
     jp_in_valid = 1'b0;
     fd_clear = 1'b0;
     fd_hold = 1'b0;
