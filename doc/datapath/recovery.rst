@@ -504,7 +504,9 @@ Pipeline
 ^^^^^^^^
 
 The block returns the next state, ``phase_jump`` and ``phase_dir``
-LJump = 4 cycles after the input strobe.
+LJump = 4 cycles after the input strobe. The slicer error is taken with its
+own strobe at TSlc, two cycles ahead of pd, and its energy is ready for the
+second stage.
 
 Sequencer Recovery
 ~~~~~~~~~~~~~~~~~~
