@@ -482,9 +482,10 @@ Largest error energy without a jump      6.3             5.9
 Jumps given the right direction          11 to 17 of 26  16 to 21 of 44
 =======================================  ==============  ==============
 
-The detector was run on the same cases in the bit-exact model. The following
-table gives the jumps reported within 64 symbols, those with the right
-direction, and the reports without a jump.
+The detector was run on the same cases in the top-level tests, where every
+beat matched the bit-exact model. The following table gives the jumps
+reported within 64 symbols, those with the right direction, and the reports
+without a jump.
 
 ==============================  ==============  ==============
 Case                            16-QAM          256-QAM
