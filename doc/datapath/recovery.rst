@@ -662,6 +662,10 @@ filter, FFE and DFE spans) and ``max_len`` = 1024 symbols, which bridges a
 100 us burst at 7 MBd (700 symbols) plus the hangover, and ends the freeze
 of a level step within 1 ms at 1 MBd.
 
+The loops coast through a freeze on their integrators. The timing NCO runs
+at the frequency of its integrator without the proportional term (timing
+chapter), and the DCO runs at its integrator and slope (DCO Slope below).
+
 DCO Slope
 ^^^^^^^^^
 

@@ -156,9 +156,18 @@ kp = ``tim_gain.kp_shift`` and ki = ``tim_gain.ki_shift``:
 * c = sat(asr(I', 8) + asr(e 2^16, kp), 32)
 * S' = min(max(``tim_step`` + c, 2^24), 12 2^24)
 
-When ``gate.freeze`` is high for the slot, I' = I and S' = S, so neither
-path of the loop acts. The integrator I' is reported as ``met.tim_freq`` at
-``TMet``.
+When ``gate.freeze`` is high for the slot, I' = I and the proportional term
+is left out of c, so the NCO runs at the frequency of the integrator:
+
+* c = sat(asr(I, 8), 32)
+
+The step of the last symbol before the freeze must not be held instead,
+because its proportional term is a single noisy detector output. In the
+1 us burst of the impulse test at 7 MBd the held step moved the sample
+position by 0.3 samples (0.1 symbol) over a freeze of 58 symbols, and the
+256-QAM channel lost lock 16 symbols after the freeze ended.
+
+The integrator I' is reported as ``met.tim_freq`` at ``TMet``.
 
 Sample Accounting
 ~~~~~~~~~~~~~~~~~

@@ -92,12 +92,16 @@ void Timing::loop(const cplx &y_mid, const cplx &y_on, bool freeze)
     const int ki = (int)(locked_ ? field(gain, 28, 24) : field(gain, 12, 8));
     const int64_t tim_step = cfg_->words[CFG_TIM_STEP];
 
+    // A frozen slot holds the integrator and drops the proportional term
+    int64_t integ = ctx_.integ;
+    int64_t prop = 0;
     if (!freeze) {
-        const int64_t integ = sat(ctx_.integ + sat(asr(e * ((int64_t)1 << 24), ki), 32), 32);
-        const int64_t c = sat(asr(integ, 8) + asr(e * ((int64_t)1 << 16), kp), 32);
-        ctx_.integ = integ;
-        ctx_.step = std::min<int64_t>(std::max<int64_t>(tim_step + c, (int64_t)1 << 24), (int64_t)12 << 24);
+        integ = sat(ctx_.integ + sat(asr(e * ((int64_t)1 << 24), ki), 32), 32);
+        prop = asr(e * ((int64_t)1 << 16), kp);
     }
+    const int64_t c = sat(asr(integ, 8) + prop, 32);
+    ctx_.integ = integ;
+    ctx_.step = std::min<int64_t>(std::max<int64_t>(tim_step + c, (int64_t)1 << 24), (int64_t)12 << 24);
     ctx_.prev = y_on;
 
     consumed_ = (int)(p_on_ >> 24);

@@ -177,7 +177,7 @@ module tqm_tim
   // ---------------------------------------------------------------------------
   // Sample positions
   // ---------------------------------------------------------------------------
-  logic [PosW-1:0] pos_mid, pos_on, step_s2, step_late;
+  logic [PosW-1:0] pos_mid, pos_on, step_s2;
 
   always_ff @(posedge clk) begin
     if (vld[1]) begin
@@ -188,17 +188,6 @@ module tqm_tim
       pos_on <= pos_mid + step_s2;
     end
   end
-
-  tqm_tim_hold #(
-      .data_t(logic [PosW-1:0]),
-      .Depth (8)
-  ) u_hold_step (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .start(vld[5]),
-      .d    (step_s2),
-      .q    (step_late)
-  );
 
   // Window requests
   logic [IntW-1:0] int_mid, int_on;
@@ -369,7 +358,6 @@ module tqm_tim
       .freeze    (freeze_late),
       .integ     (integ_late),
       .tim_step  (tim_step_late),
-      .step      (step_late),
       .frac_next (acct_late.frac),
       .integ_next(integ_next),
       .step_next (step_next),

@@ -18,15 +18,12 @@ module tqm_tim_loop
     input logic [GainW-1:0] kp_shift,
     input logic [GainW-1:0] ki_shift,
 
-    // cycles 33 and 36
+    // cycle 33
     input logic                     freeze,
     input logic signed [IntegW-1:0] integ,
 
     // cycle 35
     input logic [PosW-1:0] tim_step,
-
-    // cycle 36
-    input logic [PosW-1:0] step,
 
     // cycle 37
     input logic [FracW-1:0] frac_next,
@@ -205,7 +202,7 @@ module tqm_tim_loop
     end else begin
       integ_next <= IntegW'(int_sum);
     end
-    prop_hold <= prop_step;
+    prop_hold <= freeze ? '0 : prop_step;
   end
 
   logic signed [  SumW-1:0] corr_sum;
@@ -252,9 +249,7 @@ module tqm_tim_loop
   end
 
   always_ff @(posedge clk) begin
-    if (freeze) begin
-      step_next <= step;
-    end else if (step_raw < RawMin) begin
+    if (step_raw < RawMin) begin
       step_next <= StepMin;
     end else if (step_raw > RawMax) begin
       step_next <= StepMax;

@@ -163,7 +163,7 @@ module tqm_tim_tb;
   function automatic rec_t reference(int ch, slot_t s, logic freeze, int issue);
     rec_t     r;
     tim_ctx_t ctx;
-    longint p, step, pos_mid, pos_on, mu_mid, mu_on, integ, step_next, corr, raw, e;
+    longint p, step, pos_mid, pos_on, mu_mid, mu_on, integ, step_next, corr, prop, raw, e;
     int kp, ki;
     longint h[MfUnique], d[2];
     mix_t [3:0] win_mid, win_on;
@@ -222,7 +222,7 @@ module tqm_tim_tb;
 
     // loop
     integ = longint'(ctx.integ);
-    step_next = step;
+    prop = 0;
     if (s.mode.state == SUP_LOCKED) begin
       kp = int'(s.cfg.tim_gain.kp_lock_shift);
       ki = int'(s.cfg.tim_gain.ki_lock_shift);
@@ -232,16 +232,17 @@ module tqm_tim_tb;
     end
     if (!freeze) begin
       integ = sat(integ + sat(asr(e * (64'sd1 <<< 24), ki), 32), 32);
-      corr = sat(asr(integ, 8) + asr(e * (64'sd1 <<< 16), kp), 32);
-      step_next = longint'(s.cfg.tim_step) + corr;
-      if (step_next < longint'(StepMin)) begin
-        step_next = longint'(StepMin);
-        count_clamp++;
-      end
-      if (step_next > longint'(StepMax)) begin
-        step_next = longint'(StepMax);
-        count_clamp++;
-      end
+      prop = asr(e * (64'sd1 <<< 16), kp);
+    end
+    corr = sat(asr(integ, 8) + prop, 32);
+    step_next = longint'(s.cfg.tim_step) + corr;
+    if (step_next < longint'(StepMin)) begin
+      step_next = longint'(StepMin);
+      count_clamp++;
+    end
+    if (step_next > longint'(StepMax)) begin
+      step_next = longint'(StepMax);
+      count_clamp++;
     end
 
     // accounting and write-back
