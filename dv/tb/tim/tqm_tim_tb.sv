@@ -222,7 +222,7 @@ module tqm_tim_tb;
 
     // loop
     integ = longint'(ctx.integ);
-    prop = 0;
+    prop  = 0;
     if (s.mode.state == SUP_LOCKED) begin
       kp = int'(s.cfg.tim_gain.kp_lock_shift);
       ki = int'(s.cfg.tim_gain.ki_lock_shift);
@@ -232,7 +232,7 @@ module tqm_tim_tb;
     end
     if (!freeze) begin
       integ = sat(integ + sat(asr(e * (64'sd1 <<< 24), ki), 32), 32);
-      prop = asr(e * (64'sd1 <<< 16), kp);
+      prop  = asr(e * (64'sd1 <<< 16), kp);
     end
     corr = sat(asr(integ, 8) + prop, 32);
     step_next = longint'(s.cfg.tim_step) + corr;
