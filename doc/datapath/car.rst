@@ -118,13 +118,15 @@ Field             Bits  Signed  Meaning
 ``save_fine``     32    yes     saved integrator
 ``save_coarse``   32    yes     saved coarse frequency
 ``slope``         24    yes     DCO slope S, cycles per symbol per symbol at 2^-32
+``slope_avg1``    24    yes     first average A1 of the slope, unit of S
+``slope_avg2``    24    yes     second average A2 of the slope, unit of S
 ``jump_seen``     1     no      ``phase_jump`` of the channel's previous symbol
 ``jump_dir``      1     no      ``phase_dir`` of the channel's previous symbol
 ``fd``            177   mixed   frequency detector state ``fd_state_t``
 ``jump``          274   mixed   phase-jump detector state ``jump_state_t``
 ================  ====  ======  =====================================================
 
-The segment is 629 bits wide (``CarCtxW``), so a 16-channel build holds it in
+The segment is 677 bits wide (``CarCtxW``), so a 16-channel build holds it in
 macros. The mixer's f_c of the channel is always the ``coarse`` field rounded
 to 24 bits plus the sweep offset of the slot that wrote it, because both are
 written in every slot.
@@ -272,7 +274,7 @@ is
   phi1 = wrap(phi0 + asr(I2, 8) + P, 24)
 
 so a held loop keeps turning at its frequency from before the hold, moved on
-by the slope in LOCKED and WARM.
+by the averaged slope in LOCKED and WARM.
 
 The frequency aid moves the integrator by the detector output while the
 detector has not yet settled. With F and C the ``freq`` and ``coh`` fields of
@@ -300,12 +302,17 @@ The loop is of third order in LOCKED and WARM, through the DCO slope S of the
 segment. The slot's state is taken from ``slot.mode.state``, and the slope
 term and the next slope S' follow the rules below:
 
-- LOCKED or WARM, hold low, CAR_DD: s = S and S' = sat(S + asr(k, 6), 24),
-- LOCKED or WARM, hold high: s = S and S' = S,
-- every other slot: s = 0 and S' = 0.
+- LOCKED or WARM, hold low, CAR_DD: s = S, S' = sat(S + asr(k, 6), 24),
+  A1' = A1 + rnd(S - A1, 8) and A2' = A2 + rnd(A1 - A2, 8),
+- LOCKED or WARM, hold high: s = 2 A1 - A2 when \|S - (2 A1 - A2)\| < 4096
+  and s = S otherwise, with S' = S, A1' = A1 and A2' = A2,
+- every other slot: s = 0 and S' = A1' = A2' = 0.
 
-A WARM slot in CAR_FD with hold low therefore clears the slope, and the
-offload never enters it.
+S, A1 and A2 on the right are the values read at TCarRd. A WARM slot in
+CAR_FD with hold low therefore clears the slope and its averages, and the
+offload never enters them. Each average moves towards its input, so A1 and
+A2 stay within 24 bits. The recovery chapter gives the reason for the
+averages (DCO Slope).
 
 Error Rotation
 ~~~~~~~~~~~~~~
@@ -323,8 +330,9 @@ Context Write and Outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 At TCarWr the segment is written with ``phi`` = phi1, ``integ`` = I2,
-``coarse`` = F1, ``slope`` = S', the next states of both detectors and their
-``phase_jump`` and ``phase_dir`` in ``jump_seen`` and ``jump_dir``. On a slot
+``coarse`` = F1, ``slope`` = S', ``slope_avg1`` = A1', ``slope_avg2`` = A2',
+the next states of both detectors and their ``phase_jump`` and
+``phase_dir`` in ``jump_seen`` and ``jump_dir``. On a slot
 with ``save`` set, ``save_fine`` = I2 and ``save_coarse`` = F1; otherwise
 both keep the values read at TCarRd (0 on a slot with ``init`` set). The
 saved and stored coarse frequencies never include the sweep offset.

@@ -664,7 +664,8 @@ of a level step within 1 ms at 1 MBd.
 
 The loops coast through a freeze on their integrators. The timing NCO runs
 at the frequency of its integrator without the proportional term (timing
-chapter), and the DCO runs at its integrator and slope (DCO Slope below).
+chapter), and the DCO runs at its integrator and the averaged slope (DCO
+Slope below).
 
 DCO Slope
 ^^^^^^^^^
@@ -682,7 +683,7 @@ integral term of the carrier chapter:
   I2 = swrap(I1 + k + S, 32) and S' = sat(S + asr(k, 6), 24) on a CAR_DD
   slot of LOCKED or WARM that is not held
 
-  I2 = swrap(I1 + S, 32) and S' = S on a held slot of LOCKED or WARM
+  I2 = swrap(I1 + C, 32) and S' = S on a held slot of LOCKED or WARM
 
   S' = 0 in every other slot, including the CAR_FD part of WARM
 
@@ -691,6 +692,41 @@ within 0.993 of the origin at w_n T = 0.03, and the ramp error is 0. At
 1 MBd the largest slope is 161,900 at 2^-32. The carrier unit takes LOCKED
 and WARM from ``slot.mode.state``. The offload does not enter S, because S
 is built from k alone.
+
+A held slot coasts on two averages of S rather than on S itself. S carries
+the noise of the phase detector, with a standard deviation of about 800 at
+256-QAM and 31.4 dB Es/N0 in the model, and an error of the held slope
+turns the DCO by N^2 / 2 times that error over N held symbols. For the 330
+held symbols of a 40 us burst at 7 MBd, one standard deviation comes to
+3.7 degrees. The averages are kept in the context next to S:
+
+  A1' = A1 + rnd(S - A1, 8) and A2' = A2 + rnd(A1 - A2, 8) on a CAR_DD slot
+  of LOCKED or WARM that is not held, with S and A1 as read
+
+  A1' = A1 and A2' = A2 on a held slot of LOCKED or WARM
+
+  A1' = A2' = 0 in every other slot
+
+The coast term is C = 2 A1 - A2 when \|S - (2 A1 - A2)\| < 4096, and C = S
+otherwise. 2 A1 - A2 averages over about 256 symbols and follows a linear
+change of S without lag. It cannot follow a step of the slope, such as a
+frequency ramp that starts a few hundred symbols before the freeze, and it
+then lies far from S, which is the better estimate. The limit of 4096 is
+five standard deviations of S at 256-QAM. A single average of 256 symbols
+would lag the slope of the FM above at 1 MBd by up to 31,000 near the peak
+of the frequency. In the model, an error of 20,000 added to the coast term
+took 5 of 8 channels of 256-QAM at 1 MBd out of lock after a 20 us burst,
+and an error of 10,000 none.
+
+The following table gives the channels of 256-QAM at 7 MBd without FM that
+lost lock after a burst at 20 dB in the model, with the coast on S and on C.
+
+==========  ==========  ==========
+Burst       Coast on S  Coast on C
+==========  ==========  ==========
+40 us       5 of 14     0 of 14
+100 us      11 of 11    6 of 11
+==========  ==========  ==========
 
 Band-Edge Check
 ^^^^^^^^^^^^^^^
@@ -756,5 +792,5 @@ The sequencer rules need the following additions outside these blocks: a
 ``reseed`` bit of ``mode_t`` for the gain control, a ``fine`` bit of
 ``mode_t`` for the equalizer step, a ``band_ok`` field of
 the metric interface, and the context fields ``div`` and ``frozen`` of the
-sequencer, ``bhi`` and ``blo`` of the gain control, and ``slope`` of the
-carrier loop. The sequencer field ``below`` is no longer used.
+sequencer, ``bhi`` and ``blo`` of the gain control, and ``slope``, ``slope_avg1`` and
+``slope_avg2`` of the carrier loop. The sequencer field ``below`` is no longer used.

@@ -109,13 +109,16 @@ module tqm_car_chk
   a_coarse_known :
   assert property (coarse_valid |-> !$isunknown(coarse_freq));
 
-  // The slope lives only in LOCKED and WARM
+  // The slope and its averages live only in LOCKED and WARM
   car_ctx_t wr_ctx;
 
   assign wr_ctx = car_ctx_t'(wr_data);
 
   a_slope_cleared :
   assert property (wr_valid && !(wr_state inside {SUP_LOCKED, SUP_WARM}) |-> wr_ctx.slope == '0);
+  a_slope_avg_cleared :
+  assert property (wr_valid && !(wr_state inside {SUP_LOCKED, SUP_WARM})
+                   |-> wr_ctx.slope_avg1 == '0 && wr_ctx.slope_avg2 == '0);
 
 endmodule
 

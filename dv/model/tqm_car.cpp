@@ -154,18 +154,27 @@ void Carrier::update(const cplx &y, const cplx &a, const cplx &e)
     const bool fd_clear = slot.init || slot.mode.car_mode != CAR_FD;
     fd_ = fd_update(ctx_.fd, y, code, fd_clear, freeze_);
 
-    // Loop filter, with the slope of a third-order loop in LOCKED and WARM
+    // Loop filter, with the slope of a third-order loop in LOCKED and WARM.
+    // A held slot coasts on the double average 2 A1 - A2 of the slope, which
+    // follows a linear change of S without lag, unless it is far from S.
     int64_t i2 = i1_, p = 0;
     const bool third = tracking && slot.mode.car_mode == CAR_DD;
+    const int64_t s0 = ctx_.slope, a1 = ctx_.slope_avg1, a2 = ctx_.slope_avg2;
     if (!hold_) {
         const int64_t k = rnd(256 * ki_mant * pd_, ki_shift);
-        i2 = swrap(i1_ + k + fd_term + (third ? ctx_.slope : 0), 32);
+        i2 = swrap(i1_ + k + fd_term + (third ? s0 : 0), 32);
         p = rnd(256 * kp_mant * pd_, kp_shift);
-        ctx_.slope = third ? sat(ctx_.slope + asr(k, rules::kSlopeShift), rules::kSlopeWidth) : 0;
+        ctx_.slope = third ? sat(s0 + asr(k, rules::kSlopeShift), rules::kSlopeWidth) : 0;
+        ctx_.slope_avg1 = third ? a1 + rnd(s0 - a1, rules::kSlopeAvgShift) : 0;
+        ctx_.slope_avg2 = third ? a2 + rnd(a1 - a2, rules::kSlopeAvgShift) : 0;
     } else if (tracking) {
-        i2 = swrap(i1_ + ctx_.slope, 32);
+        const int64_t average = 2 * a1 - a2;
+        const bool agree = s0 - average > -rules::kSlopeAgree && s0 - average < rules::kSlopeAgree;
+        i2 = swrap(i1_ + (agree ? average : s0), 32);
     } else {
         ctx_.slope = 0;
+        ctx_.slope_avg1 = 0;
+        ctx_.slope_avg2 = 0;
     }
 
     // Phase-jump detector on the raw error, cleared outside CAR_DD

@@ -51,6 +51,8 @@ struct CarContext {
     int64_t save_fine = 0;
     int64_t save_coarse = 0;
     int64_t slope = 0;
+    int64_t slope_avg1 = 0;
+    int64_t slope_avg2 = 0;
     bool jump_seen = false;
     bool jump_dir = false;
     FdState fd;

@@ -34,11 +34,13 @@ module tqm_car
   localparam int unsigned TMixRound = TCoarseUp + 1;
   localparam int unsigned TMix = TCoarseUp + 2;
   localparam int unsigned TPd = TSlc + 2;
+  localparam int unsigned TCoast = TBase - 1;
 
   localparam int unsigned SLoad = stage_at(TLoad);
   localparam int unsigned SFdTerm = stage_at(TFdTerm);
   localparam int unsigned SSweepOut = stage_at(TSweepOut);
   localparam int unsigned SBase = stage_at(TBase);
+  localparam int unsigned SCoast = stage_at(TCoast);
   localparam int unsigned SMixRound = stage_at(TMixRound);
   localparam int unsigned SMix = stage_at(TMix);
   localparam int unsigned SPd = stage_at(TPd);
@@ -311,12 +313,68 @@ module tqm_car
 
   assign fd_term = aid ? FdTermW'(fd_err) <<< (FdErrFrac - fd_aid_shift(stage_q[SFdTerm].qam)) : '0;
 
-  // LOCKED and WARM feed the slope back on a CAR_DD slot and coast on it when held
+  // Coast term from the slope and its averages read: 2 A1 - A2 while it lies
+  // within SlopeAgree of S, and S otherwise
+  localparam int unsigned CoastW = SlopeW + 3;
+  localparam logic signed [CoastW-1:0] AgreeMax = CoastW'(SlopeAgree);
+
+  typedef logic [CoastW-1:0] coast_t;
+
+  coast_t average_sum;
+  coast_t apart_pair_sum, apart_pair_carry, apart_sum;
+  logic signed [CoastW-1:0] average_q, apart_q;
+  logic signed [FreqW-1:0] coast_q;
+
+  tqm_add_split #(
+      .Width(CoastW)
+  ) u_average_add (
+      .a       (coast_t'(CoastW'(stage_q[SCoast].ctx.slope_avg1) <<< 1)),
+      .b       (~coast_t'(CoastW'(stage_q[SCoast].ctx.slope_avg2))),
+      .carry_in(1'b1),
+      .sum     (average_sum)
+  );
+
+  tqm_csa #(
+      .Width(CoastW),
+      .Terms(3)
+  ) u_apart_csa (
+      .terms({
+        coast_t'(CoastW'(stage_q[SCoast].ctx.slope)),
+        ~coast_t'(CoastW'(stage_q[SCoast].ctx.slope_avg1) <<< 1),
+        coast_t'(CoastW'(stage_q[SCoast].ctx.slope_avg2))
+      }),
+      .sum(apart_pair_sum),
+      .carry(apart_pair_carry)
+  );
+
+  tqm_add_split #(
+      .Width(CoastW)
+  ) u_apart_add (
+      .a       (apart_pair_sum),
+      .b       (apart_pair_carry),
+      .carry_in(1'b1),
+      .sum     (apart_sum)
+  );
+
+  always_ff @(posedge clk) begin
+    if (at_cycle(TCoast - 1, phase_q)) begin
+      average_q <= average_sum;
+      apart_q   <= apart_sum;
+    end
+    if (at_cycle(TCoast, phase_q)) begin
+      if (apart_q > -AgreeMax && apart_q < AgreeMax) coast_q <= FreqW'(average_q);
+      else coast_q <= FreqW'(stage_q[SCoast].ctx.slope);
+    end
+  end
+
+  // LOCKED and WARM feed the slope back on a CAR_DD slot and coast when held
   assign third_order = stage_q[SBase].state inside {SUP_LOCKED, SUP_WARM};
 
   always_comb begin
     base_term = '0;
-    if (third_order && (stage_q[SBase].hold || stage_q[SBase].mode == CAR_DD)) begin
+    if (third_order && stage_q[SBase].hold) begin
+      base_term = coast_q;
+    end else if (third_order && stage_q[SBase].mode == CAR_DD) begin
       base_term = FreqW'(stage_q[SBase].ctx.slope);
     end else if (!stage_q[SBase].hold) begin
       base_term = FreqW'(stage_q[SBase].fd_term);
@@ -496,6 +554,107 @@ module tqm_car
   end
 
   // ---------------------------------------------------------------------------
+  // Slope averages
+  // ---------------------------------------------------------------------------
+  localparam int unsigned AvgDiffW = SlopeW + 2;
+  localparam int unsigned AvgStepW = AvgDiffW - SlopeAvgShift;
+  localparam logic [AvgDiffW-1:0] AvgRound = 1 << (SlopeAvgShift - 1);
+
+  typedef logic [AvgDiffW-1:0] diff_t;
+
+  diff_t avg1_pair_sum, avg1_pair_carry, avg1_diff;
+  diff_t avg2_pair_sum, avg2_pair_carry, avg2_diff;
+  logic signed [AvgStepW-1:0] avg1_step_q, avg2_step_q;
+  logic signed [SlopeW-1:0] avg1_next, avg2_next;
+  logic signed [SlopeW-1:0] avg1_q, avg2_q;
+
+  // A1 takes S and A2 takes A1, both as read, with rounding
+  tqm_csa #(
+      .Width(AvgDiffW),
+      .Terms(3)
+  ) u_avg1_csa (
+      .terms({
+        diff_t'(AvgDiffW'(stage_q[SWr].ctx.slope)),
+        ~diff_t'(AvgDiffW'(stage_q[SWr].ctx.slope_avg1)),
+        AvgRound
+      }),
+      .sum(avg1_pair_sum),
+      .carry(avg1_pair_carry)
+  );
+
+  tqm_add_split #(
+      .Width(AvgDiffW)
+  ) u_avg1_diff (
+      .a       (avg1_pair_sum),
+      .b       (avg1_pair_carry),
+      .carry_in(1'b1),
+      .sum     (avg1_diff)
+  );
+
+  tqm_csa #(
+      .Width(AvgDiffW),
+      .Terms(3)
+  ) u_avg2_csa (
+      .terms({
+        diff_t'(AvgDiffW'(stage_q[SWr].ctx.slope_avg1)),
+        ~diff_t'(AvgDiffW'(stage_q[SWr].ctx.slope_avg2)),
+        AvgRound
+      }),
+      .sum(avg2_pair_sum),
+      .carry(avg2_pair_carry)
+  );
+
+  tqm_add_split #(
+      .Width(AvgDiffW)
+  ) u_avg2_diff (
+      .a       (avg2_pair_sum),
+      .b       (avg2_pair_carry),
+      .carry_in(1'b1),
+      .sum     (avg2_diff)
+  );
+
+  // Each average moves towards its input, so the sums stay within SlopeW.
+  tqm_add_split #(
+      .Width(SlopeW)
+  ) u_avg1_add (
+      .a       (stage_q[SWr].ctx.slope_avg1),
+      .b       (SlopeW'(avg1_step_q)),
+      .carry_in(1'b0),
+      .sum     (avg1_next)
+  );
+
+  tqm_add_split #(
+      .Width(SlopeW)
+  ) u_avg2_add (
+      .a       (stage_q[SWr].ctx.slope_avg2),
+      .b       (SlopeW'(avg2_step_q)),
+      .carry_in(1'b0),
+      .sum     (avg2_next)
+  );
+
+  always_ff @(posedge clk) begin
+    if (at_cycle(TStep, phase_q)) begin
+      avg1_step_q <= AvgStepW'($signed(avg1_diff) >>> SlopeAvgShift);
+      avg2_step_q <= AvgStepW'($signed(avg2_diff) >>> SlopeAvgShift);
+    end
+    if (at_cycle(TStep + 1, phase_q)) begin
+      if (!slope_third) begin
+        avg1_q <= '0;
+        avg2_q <= '0;
+      end else if (stage_q[SWr].hold) begin
+        avg1_q <= stage_q[SWr].ctx.slope_avg1;
+        avg2_q <= stage_q[SWr].ctx.slope_avg2;
+      end else if (stage_q[SWr].mode != CAR_DD) begin
+        avg1_q <= '0;
+        avg2_q <= '0;
+      end else begin
+        avg1_q <= avg1_next;
+        avg2_q <= avg2_next;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Frequency and phase-jump detectors
   // ---------------------------------------------------------------------------
   fd_state_t   fd_state;
@@ -559,14 +718,16 @@ module tqm_car
   car_ctx_t write_ctx;
 
   always_comb begin
-    write_ctx           = stage_q[SWr].ctx;
-    write_ctx.phi       = phi1_q;
-    write_ctx.integ     = integ2_q;
-    write_ctx.slope     = slope_q;
-    write_ctx.fd        = fd_next_q;
-    write_ctx.jump      = jump_next_q;
-    write_ctx.jump_seen = jump_seen_q;
-    write_ctx.jump_dir  = jump_dir_q;
+    write_ctx            = stage_q[SWr].ctx;
+    write_ctx.phi        = phi1_q;
+    write_ctx.integ      = integ2_q;
+    write_ctx.slope      = slope_q;
+    write_ctx.slope_avg1 = avg1_q;
+    write_ctx.slope_avg2 = avg2_q;
+    write_ctx.fd         = fd_next_q;
+    write_ctx.jump       = jump_next_q;
+    write_ctx.jump_seen  = jump_seen_q;
+    write_ctx.jump_dir   = jump_dir_q;
     if (stage_q[SWr].save) begin
       write_ctx.save_fine   = integ2_q;
       write_ctx.save_coarse = stage_q[SWr].ctx.coarse;

@@ -319,6 +319,7 @@ module tqm_car_tb;
     bit track = n >= RandomSlots;
     car_ctx_t ctx;
     longint phi0, integ0, coarse0, save_fine0, save_coarse0, slope0, slope1;
+    longint avg1_0, avg2_0, avg1_1, avg2_1, coast;
     longint delta, integ1, coarse1, integ2, prop, phi1, pd, fd_term, step;
     longint c, s, yi, yq, base, freq, sweep_off, mixer;
     fd_model_t fd_next;
@@ -445,6 +446,8 @@ module tqm_car_tb;
     save_fine0 = ctx.save_fine;
     save_coarse0 = ctx.save_coarse;
     slope0 = longint'($signed(ctx.slope));
+    avg1_0 = longint'($signed(ctx.slope_avg1));
+    avg2_0 = longint'($signed(ctx.slope_avg2));
     mode = int'(r.desc.mode.car_mode);
     qam = int'(r.desc.cfg.mode.qam);
     hold = r.freeze || !(mode == 1 || mode == 2);
@@ -523,14 +526,20 @@ module tqm_car_tb;
     if (!hold && mode == 1 && qam == 3 && pd != 0) narrow_gains++;
 
     if (hold) begin
-      integ2 = third ? swrap(integ1 + slope0, 32) : integ1;
+      coast = 2 * avg1_0 - avg2_0;
+      if (slope0 - coast <= -4096 || slope0 - coast >= 4096) coast = slope0;
+      integ2 = third ? swrap(integ1 + coast, 32) : integ1;
       prop   = 0;
       slope1 = third ? slope0 : 0;
+      avg1_1 = third ? avg1_0 : 0;
+      avg2_1 = third ? avg2_0 : 0;
     end else begin
       step   = swrap(rnd(256 * longint'(gain.ki_mant) * pd, ki_shift), 32);
       prop   = rnd(256 * longint'(gain.kp_mant) * pd, kp_shift);
       integ2 = swrap(integ1 + step + fd_term + (third && mode == 2 ? slope0 : 0), 32);
       slope1 = third && mode == 2 ? sat(slope0 + (step >>> 6), 24) : 0;
+      avg1_1 = third && mode == 2 ? avg1_0 + rnd(slope0 - avg1_0, 8) : 0;
+      avg2_1 = third && mode == 2 ? avg2_0 + rnd(avg1_0 - avg2_0, 8) : 0;
     end
     phi1 = wrap(phi0 + (integ2 >>> 8) + prop, 24);
 
@@ -549,6 +558,8 @@ module tqm_car_tb;
     r.wr.save_fine = r.desc.save ? 32'(integ2) : 32'(save_fine0);
     r.wr.save_coarse = r.desc.save ? 32'(coarse1) : 32'(save_coarse0);
     r.wr.slope = SlopeW'(slope1);
+    r.wr.slope_avg1 = SlopeW'(avg1_1);
+    r.wr.slope_avg2 = SlopeW'(avg2_1);
     r.wr.fd = fd_pack(fd_next);
     r.wr.jump = jump_pack(jump_next);
     r.wr.jump_seen = phase_jump;
