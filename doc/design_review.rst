@@ -163,9 +163,9 @@ rules are in the Datapath Specification and the test plan.
        DCO drifts by 13 degrees and 256-QAM loses lock.
      - serious
      - The carrier loop is of third order in LOCKED and WARM, and a frozen
-       slot advances the integrator by its slope.
-     - car unit testbench (frozen slots on a frequency ramp). No top-level
-       test places an impulse at the steepest FM slope yet.
+       slot advances the integrator by its slope or by an average of it.
+     - car unit testbench (frozen slots on a frequency ramp), top-level test
+       fm_impulse7_ci (a 40 us burst at the steepest slope at 7 MBd).
    * - 5
      - Several configuration writes reach the signal path before the restart
        that should apply them.

@@ -870,10 +870,10 @@ A sequencer decision is the state written at the end of a slot. WARM and COLD
 have no cover point of their own. The sequencer unit testbench reaches every
 transition into and out of them, and the top-level test diverge_ci reaches
 COLD in the engine. OFF is decided only when a channel is disabled while its slot is in
-flight. Restore slots follow a loss of lock with a valid save (dropout_ci) and
-freeze slots follow an impulse (impulse_ci). Both tests are in group known,
-whose runs the coverage does not count, so the two points are reached by the
-context unit testbench. A counter clear meets an event when the write to a
+flight. Restore slots follow a loss of lock with a valid save (dropout_ci,
+in group known, whose runs the coverage does not count) and freeze slots
+follow an impulse (impulse_ci). The context unit testbench reaches both
+points as well. A counter clear meets an event when the write to a
 status counter or to DIS_COUNT falls in the cycle of a counted event, and a
 W1C of IRQ_STATUS meets an event when a cleared cause fires in the same cycle.
 
@@ -996,7 +996,7 @@ echo_sweep_ci      known  ``echo_sweep``, CableLabs 2 echo at 64- and
                           256-QAM with the carrier ±5 % off, LOCKED within
                           100,000 symbols over a run of 50,000
 echo_sweep         long   the same, LOCKED within 100,000 symbols
-impulse_ci         known  ``impulse_ci``, bursts of 1 and 5 us at 20 dB,
+impulse_ci         ci     ``impulse_ci``, bursts of 1 and 5 us at 20 dB,
                           channel stays LOCKED, ERASURE over the bursts
 impulse            long   ``impulse``, the same with a 10 dB burst as well
 phase_jump_ci      known  ``phase_jump_ci``, +90 and -90 degrees at 16- and
@@ -1022,12 +1022,10 @@ false_lock         long   ``false_lock``, the same with the sweep on, LOCKED
                           within 400,000 symbols after at least one COLD
 diverge_ci         ci     ``diverge``, every step shift 0, DIVERGE and COLD
                           counted
-fm_impulse7_ci     known  ``fm_impulse`` at 7 MBd, 256- and 64-QAM, a 40 us
+fm_impulse7_ci     ci     ``fm_impulse`` at 7 MBd, 256- and 64-QAM, a 40 us
                           burst at 20 dB at the steepest point of 100 kHz
                           peak-to-peak FM, channel stays LOCKED, ERASURE
-                          over the burst. Both channels leave LOCKED after
-                          the freeze ends, as after the bursts of
-                          ``impulse_ci``.
+                          over the burst
 fm_impulse1_ci     known  the same at 1 MBd with a 5 us burst. Neither
                           channel leaves ACQUIRE under the FM.
 diverge_acq_ci     ci     ``diverge`` over 1,050 symbols, every step shift

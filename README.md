@@ -154,8 +154,6 @@ without failing it.
 - Under 100 kHz peak-to-peak residual FM a 1 MBd channel never leaves
   ACQUIRE, because the frequency aid is first order and lags the FM ramp by
   about 0.04 cycles per symbol (`fm_ci`, `fm100k_1mbd`).
-- Each impulse burst of `impulse_ci` is followed by a loss of lock 50 to 90
-  symbols after the freeze ends, and the channel relocks through WARM.
 - With the CableLabs 2 echo and the sweep on, the 256-QAM channels do not
   lock and the 64-QAM channels lock after 19,592 and 30,885 symbols
   (`echo_sweep_ci`).
