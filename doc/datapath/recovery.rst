@@ -683,7 +683,8 @@ integral term of the carrier chapter:
   I2 = swrap(I1 + k + S, 32) and S' = sat(S + asr(k, 6), 24) on a CAR_DD
   slot of LOCKED or WARM that is not held
 
-  I2 = swrap(I1 + C, 32) and S' = S on a held slot of LOCKED or WARM
+  I2 = swrap(I1 + C, 32) and S' = S on a held slot of LOCKED or WARM, with
+  the coast term C given below
 
   S' = 0 in every other slot, including the CAR_FD part of WARM
 
