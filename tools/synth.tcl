@@ -84,11 +84,12 @@ synthesize
 
 file mkdir $OUT_DIR
 write_netlist $OUT_DIR/$TOP.v
-report_results                   > $OUT_DIR/results.txt
-report_checks -path_count 20     > $OUT_DIR/timing.txt
-report_cell_usage                > $OUT_DIR/cells.txt
-report_memories                  > $OUT_DIR/memories.txt
-report_check_types -violators    > $OUT_DIR/design_rules.txt
+report_results                                            > $OUT_DIR/results.txt
+report_checks -path_count 20                              > $OUT_DIR/timing.txt
+report_checks -path_count 100000 -slack_max 0 -format end > $OUT_DIR/failing.txt
+report_cell_usage                                         > $OUT_DIR/cells.txt
+report_memories                                           > $OUT_DIR/memories.txt
+report_check_types -violators                             > $OUT_DIR/design_rules.txt
 
 puts [format "worst setup slack: %.1f ps" [worst_slack -max]]
 puts [format "cells: %d" [llength [get_cells -hierarchical *]]]
