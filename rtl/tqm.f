@@ -63,6 +63,7 @@ rtl/tim/tqm_tim_loop.sv
 rtl/tim/tqm_tim.sv
 
 // Gain control
+rtl/agc/tqm_agc_edge.sv
 rtl/agc/tqm_agc.sv
 
 // Equalizer

@@ -22,7 +22,6 @@ module tqm_agc
   // ---------------------------------------------------------------------------
   // A value computed at cycle c is kept in a chain of registers reloaded every
   // 4 cycles, so entry j holds it during cycles c+4j+1 to c+4j+4.
-  localparam int unsigned TCtx = TAgcRd + 1;  // 13
   localparam int unsigned DescHold = 9;  // cycles 1 to 36
   localparam int unsigned GainHold = 6;  // cycles 14 to 37
   localparam int unsigned PowHold = 3;  // cycles 14 to 25
@@ -40,34 +39,17 @@ module tqm_agc
   } desc_t;
 
   typedef struct packed {
-    logic [PowW-1:0]  pshort;
-    logic [PowW-1:0]  plong;
-    logic [ArmW-1:0]  armed;
-    logic [BandW-1:0] bhi;
-    logic [BandW-1:0] blo;
+    logic [PowW-1:0] pshort;
+    logic [PowW-1:0] plong;
+    logic [ArmW-1:0] armed;
   } pow_t;
 
   typedef struct packed {
-    logic [PowW-1:0]  pshort;
-    logic [PowW-1:0]  plong;
-    logic [ArmW-1:0]  armed;
-    logic [BandW-1:0] bhi;
-    logic [BandW-1:0] blo;
-    logic             freeze;
+    logic [PowW-1:0] pshort;
+    logic [PowW-1:0] plong;
+    logic [ArmW-1:0] armed;
+    logic            freeze;
   } next_t;
-
-  // z_on + j z_mid and z_on - j z_mid
-  typedef struct packed {
-    logic signed [EdgeW-1:0] hi_i;
-    logic signed [EdgeW-1:0] hi_q;
-    logic signed [EdgeW-1:0] lo_i;
-    logic signed [EdgeW-1:0] lo_q;
-  } edge_t;
-
-  typedef struct packed {
-    logic [BandW-1:0] hi;
-    logic [BandW-1:0] lo;
-  } band_t;
 
   // ---------------------------------------------------------------------------
   // Arithmetic helpers
@@ -85,7 +67,6 @@ module tqm_agc
     word_t sum;
     word_t carry;
   } csa_t;
-
 
   // ---------------------------------------------------------------------------
   // Slot strobes
@@ -145,21 +126,19 @@ module tqm_agc
   end
 
   always_ff @(posedge clk) begin
-    if (live_q[TCtx]) begin
+    if (live_q[TAgcCtx]) begin
       gain_q[0] <= rd_ctx.gain;
       pow_q[0] <= '{
           pshort: rd_ctx.pshort,
           plong: rd_ctx.plong,
-          armed: rd_ctx.armed,
-          bhi: rd_ctx.bhi,
-          blo: rd_ctx.blo
+          armed: rd_ctx.armed
       };
     end
     for (int unsigned j = 1; j < GainHold; j++) begin
-      if (live_q[TCtx+4*j]) gain_q[j] <= gain_q[j-1];
+      if (live_q[TAgcCtx+4*j]) gain_q[j] <= gain_q[j-1];
     end
     for (int unsigned j = 1; j < PowHold; j++) begin
-      if (live_q[TCtx+4*j]) pow_q[j] <= pow_q[j-1];
+      if (live_q[TAgcCtx+4*j]) pow_q[j] <= pow_q[j-1];
     end
   end
 
@@ -167,11 +146,11 @@ module tqm_agc
   assign thresh_wide = {15'd0, pow_q[0].plong} << desc_q[3].imp_shift;
 
   always_ff @(posedge clk) begin
-    if (live_q[TCtx+1]) begin
+    if (live_q[TAgcCtx+1]) begin
       thresh_q[0] <= (|thresh_wide[46:PowW]) ? '1 : thresh_wide[PowW-1:0];
     end
     for (int unsigned j = 1; j < PowHold; j++) begin
-      if (live_q[TCtx+1+4*j]) thresh_q[j] <= thresh_q[j-1];
+      if (live_q[TAgcCtx+1+4*j]) thresh_q[j] <= thresh_q[j-1];
     end
   end
 
@@ -332,85 +311,22 @@ module tqm_agc
   assign gate.gate  = gate_q;
 
   // ---------------------------------------------------------------------------
-  // Band-edge powers
+  // Band-edge powers and check
   // ---------------------------------------------------------------------------
-  localparam int unsigned BandInW = WordW - BandShift;
-  localparam word_t BandHalf = WordW'(1) << (BandShift - 1);
+  band_t band_rd;
+  band_t band_wr;
 
-  edge_t                     edge_q;
-  logic        [  WordW-1:0] edge_sq_q  [4];
-  band_t                     band_in_q;
-  logic signed [    BandW:0] band_diff_q[2];
-  band_t                     band_upd_q;
-  // The shift of the rounding drops the low bits of both sums
-  /* verilator lint_off UNUSEDSIGNAL */
-  word_t                     hi_power;
-  word_t                     lo_power;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        [BandInW-1:0] hi_round;
-  logic        [BandInW-1:0] lo_round;
+  assign band_rd = '{hi: rd_ctx.bhi, lo: rd_ctx.blo};
 
-  function automatic logic [BandW-1:0] band_sat(input logic [BandInW-1:0] value);
-    return (|value[BandInW-1:BandW]) ? '1 : value[BandW-1:0];
-  endfunction
-
-  for (genvar side = 0; side < 2; side++) begin : g_band_sum
-    csa_t  band_pair;
-    word_t band_power;
-
-    tqm_csa #(
-        .Width(WordW),
-        .Terms(3)
-    ) u_band_csa (
-        .terms({edge_sq_q[2*side], edge_sq_q[2*side+1], BandHalf}),
-        .sum  (band_pair.sum),
-        .carry(band_pair.carry)
-    );
-
-    tqm_add_split #(
-        .Width(WordW)
-    ) u_band_add (
-        .a       (band_pair.sum),
-        .b       (band_pair.carry),
-        .carry_in(1'b0),
-        .sum     (band_power)
-    );
-  end
-
-  assign hi_power = g_band_sum[0].band_power;
-  assign lo_power = g_band_sum[1].band_power;
-  assign hi_round = hi_power[WordW-1:BandShift];
-  assign lo_round = lo_power[WordW-1:BandShift];
-
-  always_ff @(posedge clk) begin
-    if (interp.valid) begin
-      edge_q <= '{
-          hi_i: EdgeW'(interp.pair.on.i) - EdgeW'(interp.pair.mid.q),
-          hi_q: EdgeW'(interp.pair.on.q) + EdgeW'(interp.pair.mid.i),
-          lo_i: EdgeW'(interp.pair.on.i) + EdgeW'(interp.pair.mid.q),
-          lo_q: EdgeW'(interp.pair.on.q) - EdgeW'(interp.pair.mid.i)
-      };
-    end
-    if (live_q[TInterp+1]) begin
-      edge_sq_q[0] <= unsigned'(WordW'(edge_q.hi_i * edge_q.hi_i));
-      edge_sq_q[1] <= unsigned'(WordW'(edge_q.hi_q * edge_q.hi_q));
-      edge_sq_q[2] <= unsigned'(WordW'(edge_q.lo_i * edge_q.lo_i));
-      edge_sq_q[3] <= unsigned'(WordW'(edge_q.lo_q * edge_q.lo_q));
-    end
-    if (live_q[TInterp+2]) begin
-      band_in_q <= '{hi: band_sat(hi_round), lo: band_sat(lo_round)};
-    end
-    if (live_q[TInterp+3]) begin
-      band_diff_q[0] <= signed'({1'b0, band_in_q.hi}) - signed'({1'b0, pow_q[2].bhi});
-      band_diff_q[1] <= signed'({1'b0, band_in_q.lo}) - signed'({1'b0, pow_q[2].blo});
-    end
-    if (live_q[TGate-1]) begin
-      band_upd_q <= '{
-          hi: BandW'(signed'({1'b0, pow_q[2].bhi}) + (band_diff_q[0] >>> BandShift)),
-          lo: BandW'(signed'({1'b0, pow_q[2].blo}) + (band_diff_q[1] >>> BandShift))
-      };
-    end
-  end
+  tqm_agc_edge u_edge (
+      .clk    (clk),
+      .live   (live_q),
+      .interp (interp),
+      .band_rd(band_rd),
+      .freeze (gate_q.freeze),
+      .band_wr(band_wr),
+      .band_ok(met.band_ok)
+  );
 
   // ---------------------------------------------------------------------------
   // Averages and count for the write
@@ -430,8 +346,6 @@ module tqm_agc
           pshort: short_new_q,
           plong: long_next,
           armed: armed_full ? ArmCount : pow_q[2].armed + 1'b1,
-          bhi: gate_q.freeze ? pow_q[2].bhi : band_upd_q.hi,
-          blo: gate_q.freeze ? pow_q[2].blo : band_upd_q.lo,
           freeze: gate_q.freeze
       };
     end
@@ -475,30 +389,6 @@ module tqm_agc
   assign met.power = log_q[LogHold-1];
 
   // ---------------------------------------------------------------------------
-  // Band-edge check, 4 |Bhi' - Blo'| <= Bhi' + Blo'
-  // ---------------------------------------------------------------------------
-  localparam int unsigned CheckW = BandW + 4;
-
-  logic signed [CheckW-1:0] edge_gap_q;
-  logic signed [CheckW-1:0] edge_total_q;
-  logic                     band_ok_q    [LogHold];
-
-  always_ff @(posedge clk) begin
-    if (live_q[TGate+1]) begin
-      edge_gap_q <= CheckW'(signed'({1'b0, next_q[0].bhi}) - signed'({1'b0, next_q[0].blo})) <<< 2;
-      edge_total_q <= CheckW'({1'b0, next_q[0].bhi}) + CheckW'({1'b0, next_q[0].blo});
-    end
-    if (live_q[TGate+2]) begin
-      band_ok_q[0] <= ((edge_total_q - edge_gap_q) >= 0) && ((edge_total_q + edge_gap_q) >= 0);
-    end
-    for (int unsigned j = 1; j < LogHold; j++) begin
-      if (live_q[TGate+2+4*j]) band_ok_q[j] <= band_ok_q[j-1];
-    end
-  end
-
-  assign met.band_ok = band_ok_q[LogHold-1];
-
-  // ---------------------------------------------------------------------------
   // Scaling
   // ---------------------------------------------------------------------------
   localparam int unsigned ProdW = GainW + DataW + 1;
@@ -534,7 +424,7 @@ module tqm_agc
   );
 
   always_ff @(posedge clk) begin
-    if (live_q[TCtx+4*3]) begin
+    if (live_q[TAgcCtx+4*3]) begin
       gain_digits_q <= gain_digits;
     end
   end
@@ -768,7 +658,7 @@ module tqm_agc
     if (live_q[4*7]) begin
       recip_digits_q <= recip_digits;
     end
-    if (live_q[TCtx+4*4]) begin
+    if (live_q[TAgcCtx+4*4]) begin
       step_digits_q <= gain_digits_q;
     end
     if (live_q[4*8]) begin
@@ -799,7 +689,14 @@ module tqm_agc
     end
   end
 
-  assign gain_sum = signed'({{(StepW + 1 - GainAccW) {1'b0}}, gain_q[5]}) - step_shift_q;
+  tqm_add_split #(
+      .Width(StepW + 1)
+  ) u_gain_add (
+      .a       ((StepW + 1)'(gain_q[5])),
+      .b       (~(StepW + 1)'(step_shift_q)),
+      .carry_in(1'b1),
+      .sum     (gain_sum)
+  );
 
   always_comb begin
     if (next_q[2].freeze) begin
@@ -825,8 +722,8 @@ module tqm_agc
         pshort: next_q[2].pshort,
         plong: next_q[2].plong,
         armed: next_q[2].armed,
-        bhi: next_q[2].bhi,
-        blo: next_q[2].blo
+        bhi: band_wr.hi,
+        blo: band_wr.lo
     };
   end
 

@@ -23,6 +23,7 @@ package tqm_agc_pkg;
   localparam int unsigned BandW = 24;  // band-edge power average
   localparam int unsigned BandShift = 8;
   localparam int unsigned EdgeW = DataW + 1;  // component of z_on +- j z_mid
+  localparam int unsigned TAgcCtx = TAgcRd + 1;  // context word after the read
 
   localparam logic [ArmW-1:0] ArmCount = 11'd1024;
   localparam logic [GainAccW-1:0] GainMin = 24'd256;
@@ -65,5 +66,11 @@ package tqm_agc_pkg;
   } agc_ctx_t;
 
   localparam int unsigned AgcCtxW = $bits(agc_ctx_t);
+
+  // Band-edge power averages
+  typedef struct packed {
+    logic [BandW-1:0] hi;
+    logic [BandW-1:0] lo;
+  } band_t;
 
 endpackage

@@ -1,0 +1,204 @@
+// =============================================================================
+// tqm_agc_edge.sv : band-edge powers and their balance check
+// =============================================================================
+
+module tqm_agc_edge
+  import tqm_pkg::*;
+  import tqm_agc_pkg::*;
+(
+    input  logic               clk,
+    input  logic    [TMet:1]   live,
+           tqm_pair_if.dst     interp,
+    input  band_t              band_rd,
+    input  logic               freeze,
+    output band_t              band_wr,
+    output logic               band_ok
+);
+
+  // ---------------------------------------------------------------------------
+  // Hold depths
+  // ---------------------------------------------------------------------------
+  localparam int unsigned ReadHold = 3;  // cycles 14 to 25
+  localparam int unsigned NextHold = 3;  // cycles 25 to 36
+  localparam int unsigned CheckHold = 6;  // cycles 27 to 50
+
+  // z_on + j z_mid and z_on - j z_mid
+  typedef struct packed {
+    logic signed [EdgeW-1:0] hi_i;
+    logic signed [EdgeW-1:0] hi_q;
+    logic signed [EdgeW-1:0] lo_i;
+    logic signed [EdgeW-1:0] lo_q;
+  } edge_t;
+
+  localparam int unsigned WordW = 2 * EdgeW;
+  localparam int unsigned Digits = (EdgeW + 1) / 2;
+  localparam int unsigned BandInW = WordW - BandShift;
+  localparam logic [WordW-1:0] BandHalf = WordW'(1) << (BandShift - 1);
+
+  typedef logic [WordW-1:0] word_t;
+  typedef logic [Digits-1:0][2:0] digits_t;
+
+  // A square in carry-save form
+  typedef struct packed {
+    word_t sum;
+    word_t carry;
+  } csa_t;
+
+  function automatic logic [BandW-1:0] band_sat(input logic [BandInW-1:0] value);
+    return (|value[BandInW-1:BandW]) ? '1 : value[BandW-1:0];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Context values
+  // ---------------------------------------------------------------------------
+  band_t band_q[ReadHold];
+
+  always_ff @(posedge clk) begin
+    if (live[TAgcCtx]) band_q[0] <= band_rd;
+    for (int unsigned j = 1; j < ReadHold; j++) begin
+      if (live[TAgcCtx+4*j]) band_q[j] <= band_q[j-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Edge squares
+  // ---------------------------------------------------------------------------
+  edge_t edge_q;
+  csa_t  edge_sq_q[4];
+  csa_t  edge_sq  [4];
+
+  always_ff @(posedge clk) begin
+    if (interp.valid) begin
+      edge_q <= '{
+          hi_i: EdgeW'(interp.pair.on.i) - EdgeW'(interp.pair.mid.q),
+          hi_q: EdgeW'(interp.pair.on.q) + EdgeW'(interp.pair.mid.i),
+          lo_i: EdgeW'(interp.pair.on.i) + EdgeW'(interp.pair.mid.q),
+          lo_q: EdgeW'(interp.pair.on.q) - EdgeW'(interp.pair.mid.i)
+      };
+    end
+  end
+
+  // The squares stay in carry-save form and are added in the band sums
+  for (genvar k = 0; k < 4; k++) begin : g_square
+    logic signed [EdgeW-1:0] value;
+    digits_t                 digits;
+
+    assign value = (k == 0) ? edge_q.hi_i :
+                   (k == 1) ? edge_q.hi_q :
+                   (k == 2) ? edge_q.lo_i : edge_q.lo_q;
+
+    tqm_booth #(
+        .Width(EdgeW)
+    ) u_digits (
+        .value (value),
+        .negate(1'b0),
+        .digits(digits)
+    );
+
+    tqm_mul_cs #(
+        .XW    (EdgeW),
+        .Digits(Digits),
+        .Width (WordW)
+    ) u_square (
+        .x     (value),
+        .digits(digits),
+        .sum   (edge_sq[k].sum),
+        .carry (edge_sq[k].carry)
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (live[TInterp+1]) edge_sq_q <= edge_sq;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Band averages
+  // ---------------------------------------------------------------------------
+  band_t                     band_in_q;
+  logic signed [    BandW:0] band_diff_q[2];
+  band_t                     band_upd_q;
+  logic        [BandInW-1:0] band_round [2];
+
+  for (genvar side = 0; side < 2; side++) begin : g_band_sum
+    csa_t  band_pair;
+    // The shift of the rounding drops the low bits of the sum
+    /* verilator lint_off UNUSEDSIGNAL */
+    word_t band_power;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    tqm_csa #(
+        .Width(WordW),
+        .Terms(5)
+    ) u_band_csa (
+        .terms({edge_sq_q[2*side], edge_sq_q[2*side+1], BandHalf}),
+        .sum  (band_pair.sum),
+        .carry(band_pair.carry)
+    );
+
+    tqm_add_split #(
+        .Width(WordW)
+    ) u_band_add (
+        .a       (band_pair.sum),
+        .b       (band_pair.carry),
+        .carry_in(1'b0),
+        .sum     (band_power)
+    );
+
+    assign band_round[side] = band_power[WordW-1:BandShift];
+  end
+
+  always_ff @(posedge clk) begin
+    if (live[TInterp+2]) begin
+      band_in_q <= '{hi: band_sat(band_round[0]), lo: band_sat(band_round[1])};
+    end
+    if (live[TInterp+3]) begin
+      band_diff_q[0] <= signed'({1'b0, band_in_q.hi}) - signed'({1'b0, band_q[2].hi});
+      band_diff_q[1] <= signed'({1'b0, band_in_q.lo}) - signed'({1'b0, band_q[2].lo});
+    end
+    if (live[TGate-1]) begin
+      band_upd_q <= '{
+          hi: BandW'(signed'({1'b0, band_q[2].hi}) + (band_diff_q[0] >>> BandShift)),
+          lo: BandW'(signed'({1'b0, band_q[2].lo}) + (band_diff_q[1] >>> BandShift))
+      };
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Values for the write
+  // ---------------------------------------------------------------------------
+  band_t band_next_q[NextHold];
+
+  always_ff @(posedge clk) begin
+    if (live[TGate]) band_next_q[0] <= freeze ? band_q[2] : band_upd_q;
+    for (int unsigned j = 1; j < NextHold; j++) begin
+      if (live[TGate+4*j]) band_next_q[j] <= band_next_q[j-1];
+    end
+  end
+
+  assign band_wr = band_next_q[NextHold-1];
+
+  // ---------------------------------------------------------------------------
+  // Balance check, 4 |Bhi' - Blo'| <= Bhi' + Blo'
+  // ---------------------------------------------------------------------------
+  localparam int unsigned CheckW = BandW + 4;
+
+  logic signed [CheckW-1:0] gap_q;
+  logic signed [CheckW-1:0] total_q;
+  logic                     ok_q   [CheckHold];
+
+  always_ff @(posedge clk) begin
+    if (live[TGate+1]) begin
+      gap_q <= CheckW'(signed'({1'b0, band_next_q[0].hi}) - signed'({1'b0, band_next_q[0].lo})) <<< 2;
+      total_q <= CheckW'({1'b0, band_next_q[0].hi}) + CheckW'({1'b0, band_next_q[0].lo});
+    end
+    if (live[TGate+2]) begin
+      ok_q[0] <= ((total_q - gap_q) >= 0) && ((total_q + gap_q) >= 0);
+    end
+    for (int unsigned j = 1; j < CheckHold; j++) begin
+      if (live[TGate+2+4*j]) ok_q[j] <= ok_q[j-1];
+    end
+  end
+
+  assign band_ok = ok_q[CheckHold-1];
+
+endmodule
