@@ -218,8 +218,9 @@ Pipeline
 ^^^^^^^^
 
 The block accepts a symbol every cycle at most and returns the next state,
-``fd_err`` and ``fd_lock`` LFd = 8 cycles after the input strobe. Started with
-y at TY, it finishes at cycle 51, ahead of the CAR write at TCarWr.
+``fd_err`` and ``fd_lock`` LFd = 9 cycles after the input strobe. Started with
+y at TY, it finishes at cycle 52, and the CAR write at TCarWr takes the next
+state in that cycle.
 
 Sweep Control
 ~~~~~~~~~~~~~

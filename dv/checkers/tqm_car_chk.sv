@@ -37,7 +37,7 @@ module tqm_car_chk
   // Recovery results must be ready before the stage that takes them
   initial begin
     if (TSweepDone >= TCoarse) $error("sweep offset after TCoarse");
-    if (TFdDone >= TCarWr || TJumpDone >= TCarWr) $error("detector state after TCarWr");
+    if (TFdDone > TCarWr || TJumpDone >= TCarWr) $error("detector state after TCarWr");
   end
 
   logic seen_q;

@@ -499,8 +499,10 @@ module tqm_car
   // Frequency and phase-jump detectors
   // ---------------------------------------------------------------------------
   fd_state_t   fd_state;
-  fd_state_t   fd_next_q;
+  // Strobe for the bound checker, the write takes the state on a fixed cycle
+  /* verilator lint_off UNUSEDSIGNAL */
   logic        fd_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   jump_state_t jump_state;
   jump_state_t jump_next_q;
   logic        jump_valid;
@@ -542,10 +544,10 @@ module tqm_car
       .phase_dir (phase_dir)
   );
 
-  // Both detectors finish after TMet, so their states and the jump report are
-  // kept for the segment write, and the metrics come from the state read.
+  // Both detectors finish after TMet, so the metrics come from the state read.
+  // The frequency detector state arrives in the cycle of the segment write and
+  // the jump detector state is kept for it.
   always_ff @(posedge clk) begin
-    if (fd_valid) fd_next_q <= fd_state;
     if (jump_valid) begin
       jump_next_q <= jump_state;
       jump_seen_q <= phase_jump;
@@ -563,7 +565,7 @@ module tqm_car
     write_ctx.phi       = phi1_q;
     write_ctx.integ     = integ2_q;
     write_ctx.slope     = slope_q;
-    write_ctx.fd        = fd_next_q;
+    write_ctx.fd        = fd_state;
     write_ctx.jump      = jump_next_q;
     write_ctx.jump_seen = jump_seen_q;
     write_ctx.jump_dir  = jump_dir_q;

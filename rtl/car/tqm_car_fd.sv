@@ -43,21 +43,6 @@ module tqm_car_fd
     return DataW'(value);
   endfunction
 
-  // The limit test reads the rounded sum before the shift, with a mask of
-  // the bits at 15 + shift and above, so it runs beside the shifter.
-  function automatic logic signed [DataW-1:0] shift_sat(input word_t value, input word_t mask,
-                                                        input logic [FdShiftW-1:0] shift);
-    // Only the low 16 bits of the shifted sum are read
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic signed [WideW-1:0] shifted;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic                    over;
-    shifted = $signed(value) >>> shift;
-    over    = |((value ^ {WideW{value[WideW-1]}}) & mask);
-    if (over) return value[WideW-1] ? 16'sh8000 : 16'sh7fff;
-    return DataW'(shifted);
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Control pipe
   // ---------------------------------------------------------------------------
@@ -84,37 +69,32 @@ module tqm_car_fd
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: normalizing products, pending terms
+  // Stage 1: squares of y, pending terms
   // ---------------------------------------------------------------------------
-  pair_t                              yr_i_q;
-  pair_t                              yr_q_q;
   pair_t                              yy_i_q;
   pair_t                              yy_q_q;
-  word_t                              round1_q;
-  word_t                              ovf_mask1_q;
   logic        [    PfWideW-1:0]      pf_sum_q;
   logic        [    PfWideW-1:0]      pf_carry_q;
   logic signed [     FdCohW-1:0]      coh1_q;
-  digits_t                            gain_digits;
   digits_t                            y_i_digits;
   digits_t                            y_q_digits;
   logic        [ScaleDigits-1:0][2:0] scale_digits;
-  pair_t                              yr_i;
-  pair_t                              yr_q;
   pair_t                              yy_i;
   pair_t                              yy_q;
   logic        [    PfWideW-1:0]      pf_sum;
   logic        [    PfWideW-1:0]      pf_carry;
+  cplx_t                              u3_q;
 
-  // Products in carry-save form, added in stage 2
-  tqm_booth #(
-      .Width(DataW)
-  ) u_gain_digits (
-      .value ({1'b0, state_in.gain}),
-      .negate(1'b0),
-      .digits(gain_digits)
+  // The normalized sample u takes stages 1 to 3
+  tqm_car_fd_norm u_norm (
+      .clk  (clk),
+      .y    (y),
+      .gain (state_in.gain),
+      .shift(state_in.shift),
+      .u_q  (u3_q)
   );
 
+  // Products in carry-save form, added in stage 2
   tqm_booth #(
       .Width(DataW)
   ) u_y_i_digits (
@@ -129,28 +109,6 @@ module tqm_car_fd
       .value (y.q),
       .negate(1'b0),
       .digits(y_q_digits)
-  );
-
-  tqm_mul_cs #(
-      .XW    (DataW),
-      .Digits(Digits),
-      .Width (WideW)
-  ) u_yr_i (
-      .x     (y.i),
-      .digits(gain_digits),
-      .sum   (yr_i.sum),
-      .carry (yr_i.carry)
-  );
-
-  tqm_mul_cs #(
-      .XW    (DataW),
-      .Digits(Digits),
-      .Width (WideW)
-  ) u_yr_q (
-      .x     (y.q),
-      .digits(gain_digits),
-      .sum   (yr_q.sum),
-      .carry (yr_q.carry)
   );
 
   tqm_mul_cs #(
@@ -197,71 +155,26 @@ module tqm_car_fd
   );
 
   always_ff @(posedge clk) begin
-    yr_i_q      <= yr_i;
-    yr_q_q      <= yr_q;
-    yy_i_q      <= yy_i;
-    yy_q_q      <= yy_q;
-    round1_q    <= state_in.shift == '0 ? '0 : WideW'(1) << (state_in.shift - 1'b1);
-    ovf_mask1_q <= ~((WideW'(1) << (6'(state_in.shift) + 6'd15)) - 1'b1);
-    pf_sum_q    <= pf_sum;
-    pf_carry_q  <= pf_carry;
-    coh1_q      <= state_in.coh - (state_in.coh >>> FdCohShift) + FdCohW'(state_in.pcoh);
+    yy_i_q     <= yy_i;
+    yy_q_q     <= yy_q;
+    pf_sum_q   <= pf_sum;
+    pf_carry_q <= pf_carry;
+    coh1_q     <= state_in.coh - (state_in.coh >>> FdCohShift) + FdCohW'(state_in.pcoh);
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: normalized sample, averages
+  // Stage 2: averages
   // ---------------------------------------------------------------------------
-  cplx_t                     u2_q;
   logic        [  Mag2W-1:0] m2y2_q;
   logic signed [FdFreqW-1:0] freq2_q;
   logic signed [ FdCohW-1:0] coh2_q;
   logic                      hit2_q;
 
-  pair_t                     yr_i_pair;
-  pair_t                     yr_q_pair;
   pair_t                     m2y2_pair;
-  word_t                     yr_i_sum;
-  word_t                     yr_q_sum;
   // The sum of two squares stays below 2^32
   /* verilator lint_off UNUSEDSIGNAL */
   word_t                     m2y2_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  tqm_csa #(
-      .Width(WideW),
-      .Terms(3)
-  ) u_yr_i_csa (
-      .terms({yr_i_q, round1_q}),
-      .sum  (yr_i_pair.sum),
-      .carry(yr_i_pair.carry)
-  );
-
-  tqm_add_split #(
-      .Width(WideW)
-  ) u_yr_i_add (
-      .a       (yr_i_pair.sum),
-      .b       (yr_i_pair.carry),
-      .carry_in(1'b0),
-      .sum     (yr_i_sum)
-  );
-
-  tqm_csa #(
-      .Width(WideW),
-      .Terms(3)
-  ) u_yr_q_csa (
-      .terms({yr_q_q, round1_q}),
-      .sum  (yr_q_pair.sum),
-      .carry(yr_q_pair.carry)
-  );
-
-  tqm_add_split #(
-      .Width(WideW)
-  ) u_yr_q_add (
-      .a       (yr_q_pair.sum),
-      .b       (yr_q_pair.carry),
-      .carry_in(1'b0),
-      .sum     (yr_q_sum)
-  );
 
   tqm_csa #(
       .Width(WideW),
@@ -314,8 +227,6 @@ module tqm_car_fd
   );
 
   always_ff @(posedge clk) begin
-    u2_q.i  <= shift_sat(yr_i_sum, ovf_mask1_q, state_q[1].shift);
-    u2_q.q  <= shift_sat(yr_q_sum, ovf_mask1_q, state_q[1].shift);
     m2y2_q  <= m2y2_sum[Mag2W-1:0];
     freq2_q <= freq_next;
     coh2_q  <= coh1_q;
@@ -323,75 +234,14 @@ module tqm_car_fd
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: squares, power error, lock count
+  // Stage 3: power error, lock count
   // ---------------------------------------------------------------------------
-  pair_t                      uii3_q;
-  pair_t                      uqq3_q;
-  pair_t                      uiq3_q;
   logic signed [     Mag2W:0] pdiff3_q;
   logic signed [ FdFreqW-1:0] freq3_q;
   logic signed [  FdCohW-1:0] coh3_q;
   logic        [FdCountW-1:0] count3_q;
 
-  digits_t                    u_i_digits;
-  digits_t                    u_q_digits;
-  pair_t                      uii3;
-  pair_t                      uqq3;
-  pair_t                      uiq3;
-
-  tqm_booth #(
-      .Width(DataW)
-  ) u_u_i_digits (
-      .value (u2_q.i),
-      .negate(1'b0),
-      .digits(u_i_digits)
-  );
-
-  tqm_booth #(
-      .Width(DataW)
-  ) u_u_q_digits (
-      .value (u2_q.q),
-      .negate(1'b0),
-      .digits(u_q_digits)
-  );
-
-  tqm_mul_cs #(
-      .XW    (DataW),
-      .Digits(Digits),
-      .Width (WideW)
-  ) u_uii3 (
-      .x     (u2_q.i),
-      .digits(u_i_digits),
-      .sum   (uii3.sum),
-      .carry (uii3.carry)
-  );
-
-  tqm_mul_cs #(
-      .XW    (DataW),
-      .Digits(Digits),
-      .Width (WideW)
-  ) u_uqq3 (
-      .x     (u2_q.q),
-      .digits(u_q_digits),
-      .sum   (uqq3.sum),
-      .carry (uqq3.carry)
-  );
-
-  tqm_mul_cs #(
-      .XW    (DataW),
-      .Digits(Digits),
-      .Width (WideW)
-  ) u_uiq3 (
-      .x     (u2_q.i),
-      .digits(u_q_digits),
-      .sum   (uiq3.sum),
-      .carry (uiq3.carry)
-  );
-
   always_ff @(posedge clk) begin
-    uii3_q   <= uii3;
-    uqq3_q   <= uqq3;
-    uiq3_q   <= uiq3;
     pdiff3_q <= $signed({1'b0, m2y2_q}) - $signed((Mag2W + 1)'(state_q[2].power));
     freq3_q  <= freq2_q;
     coh3_q   <= coh2_q;
@@ -401,78 +251,69 @@ module tqm_car_fd
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: square of u, power update
+  // Stage 4: products of u, power update
   // ---------------------------------------------------------------------------
-  cplx_t                      v4_q;
-  logic        [     ProdW:0] m2u4_q;
+  pair_t                      uii4_q;
+  pair_t                      uqq4_q;
+  pair_t                      uiq4_q;
   logic        [FdPowerW-1:0] power4_q;
   logic signed [ FdFreqW-1:0] freq4_q;
   logic signed [  FdCohW-1:0] coh4_q;
   logic        [FdCountW-1:0] count4_q;
 
-  pair_t                      vi_pair;
-  pair_t                      vq_pair;
-  pair_t                      m2u_pair;
-  word_t                      vi_sum;
-  word_t                      vq_sum;
-  // The sum of two squares stays below 2^32
-  /* verilator lint_off UNUSEDSIGNAL */
-  word_t                      m2u_sum;
-  /* verilator lint_on UNUSEDSIGNAL */
+  digits_t                    u_i_digits;
+  digits_t                    u_q_digits;
+  pair_t                      uii4;
+  pair_t                      uqq4;
+  pair_t                      uiq4;
 
-  // Rounded difference, the subtrahend as ~sum + ~carry + 2
-  tqm_csa #(
-      .Width(WideW),
-      .Terms(5)
-  ) u_vi_csa (
-      .terms({uii3_q, ~uqq3_q.sum, ~uqq3_q.carry, WideW'((1 << 11) + 2)}),
-      .sum  (vi_pair.sum),
-      .carry(vi_pair.carry)
+  tqm_booth #(
+      .Width(DataW)
+  ) u_u_i_digits (
+      .value (u3_q.i),
+      .negate(1'b0),
+      .digits(u_i_digits)
   );
 
-  tqm_add_split #(
-      .Width(WideW)
-  ) u_vi_add (
-      .a       (vi_pair.sum),
-      .b       (vi_pair.carry),
-      .carry_in(1'b0),
-      .sum     (vi_sum)
+  tqm_booth #(
+      .Width(DataW)
+  ) u_u_q_digits (
+      .value (u3_q.q),
+      .negate(1'b0),
+      .digits(u_q_digits)
   );
 
-  tqm_csa #(
-      .Width(WideW),
-      .Terms(3)
-  ) u_vq_csa (
-      .terms({uiq3_q, WideW'(1 << 10)}),
-      .sum  (vq_pair.sum),
-      .carry(vq_pair.carry)
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (WideW)
+  ) u_uii4 (
+      .x     (u3_q.i),
+      .digits(u_i_digits),
+      .sum   (uii4.sum),
+      .carry (uii4.carry)
   );
 
-  tqm_add_split #(
-      .Width(WideW)
-  ) u_vq_add (
-      .a       (vq_pair.sum),
-      .b       (vq_pair.carry),
-      .carry_in(1'b0),
-      .sum     (vq_sum)
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (WideW)
+  ) u_uqq4 (
+      .x     (u3_q.q),
+      .digits(u_q_digits),
+      .sum   (uqq4.sum),
+      .carry (uqq4.carry)
   );
 
-  tqm_csa #(
-      .Width(WideW),
-      .Terms(4)
-  ) u_m2u_csa (
-      .terms({uii3_q, uqq3_q}),
-      .sum  (m2u_pair.sum),
-      .carry(m2u_pair.carry)
-  );
-
-  tqm_add_split #(
-      .Width(WideW)
-  ) u_m2u_add (
-      .a       (m2u_pair.sum),
-      .b       (m2u_pair.carry),
-      .carry_in(1'b0),
-      .sum     (m2u_sum)
+  tqm_mul_cs #(
+      .XW    (DataW),
+      .Digits(Digits),
+      .Width (WideW)
+  ) u_uiq4 (
+      .x     (u3_q.i),
+      .digits(u_q_digits),
+      .sum   (uiq4.sum),
+      .carry (uiq4.carry)
   );
 
   // The updated power stays within 32 bits
@@ -490,9 +331,9 @@ module tqm_car_fd
   );
 
   always_ff @(posedge clk) begin
-    v4_q.i   <= sat16($signed(vi_sum) >>> 12);
-    v4_q.q   <= sat16($signed(vq_sum) >>> 11);
-    m2u4_q   <= m2u_sum[ProdW:0];
+    uii4_q   <= uii4;
+    uqq4_q   <= uqq4;
+    uiq4_q   <= uiq4;
     power4_q <= power_sum[FdPowerW-1:0];
     freq4_q  <= freq3_q;
     coh4_q   <= coh3_q;
@@ -500,22 +341,80 @@ module tqm_car_fd
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 5: fourth-power products, ring test, next normalization
+  // Stage 5: square of u, next normalization
   // ---------------------------------------------------------------------------
-  pair_t                  vii5_q;
-  pair_t                  vqq5_q;
-  pair_t                  viq5_q;
-  digits_t                v_i_digits;
-  digits_t                v_q_digits;
-  pair_t                  vii5;
-  pair_t                  vqq5;
-  pair_t                  viq5;
-  logic                   outer5_q;
-  logic    [ FdGainW-1:0] gain5_q;
-  logic    [FdShiftW-1:0] shift5_q;
-  logic    [         4:0] lead;
-  logic    [         3:0] frac;
-  logic    [FdPowerW+3:0] power_ext;
+  cplx_t                      v5_q;
+  logic        [     ProdW:0] m2u5_q;
+  logic        [ FdGainW-1:0] gain5_q;
+  logic        [FdShiftW-1:0] shift5_q;
+
+  pair_t                      vi_pair;
+  pair_t                      vq_pair;
+  pair_t                      m2u_pair;
+  word_t                      vi_sum;
+  word_t                      vq_sum;
+  // The sum of two squares stays below 2^32
+  /* verilator lint_off UNUSEDSIGNAL */
+  word_t                      m2u_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [         4:0] lead;
+  logic        [         3:0] frac;
+  logic        [FdPowerW+3:0] power_ext;
+
+  // Rounded difference, the subtrahend as ~sum + ~carry + 2
+  tqm_csa #(
+      .Width(WideW),
+      .Terms(5)
+  ) u_vi_csa (
+      .terms({uii4_q, ~uqq4_q.sum, ~uqq4_q.carry, WideW'((1 << 11) + 2)}),
+      .sum  (vi_pair.sum),
+      .carry(vi_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(WideW)
+  ) u_vi_add (
+      .a       (vi_pair.sum),
+      .b       (vi_pair.carry),
+      .carry_in(1'b0),
+      .sum     (vi_sum)
+  );
+
+  tqm_csa #(
+      .Width(WideW),
+      .Terms(3)
+  ) u_vq_csa (
+      .terms({uiq4_q, WideW'(1 << 10)}),
+      .sum  (vq_pair.sum),
+      .carry(vq_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(WideW)
+  ) u_vq_add (
+      .a       (vq_pair.sum),
+      .b       (vq_pair.carry),
+      .carry_in(1'b0),
+      .sum     (vq_sum)
+  );
+
+  tqm_csa #(
+      .Width(WideW),
+      .Terms(4)
+  ) u_m2u_csa (
+      .terms({uii4_q, uqq4_q}),
+      .sum  (m2u_pair.sum),
+      .carry(m2u_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(WideW)
+  ) u_m2u_add (
+      .a       (m2u_pair.sum),
+      .b       (m2u_pair.carry),
+      .carry_in(1'b0),
+      .sum     (m2u_sum)
+  );
 
   always_comb begin
     lead = '0;
@@ -526,10 +425,31 @@ module tqm_car_fd
     frac      = power_ext[6'(lead)+:4];
   end
 
+  always_ff @(posedge clk) begin
+    v5_q.i   <= sat16($signed(vi_sum) >>> 12);
+    v5_q.q   <= sat16($signed(vq_sum) >>> 11);
+    m2u5_q   <= m2u_sum[ProdW:0];
+    gain5_q  <= fd_rsqrt(lead[0], frac);
+    shift5_q <= FdShiftW'(lead[4:1]) + FdShiftW'(FdNormBase);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 6: fourth-power products, ring test
+  // ---------------------------------------------------------------------------
+  pair_t   vii6_q;
+  pair_t   vqq6_q;
+  pair_t   viq6_q;
+  logic    outer6_q;
+  digits_t v_i_digits;
+  digits_t v_q_digits;
+  pair_t   vii6;
+  pair_t   vqq6;
+  pair_t   viq6;
+
   tqm_booth #(
       .Width(DataW)
   ) u_v_i_digits (
-      .value (v4_q.i),
+      .value (v5_q.i),
       .negate(1'b0),
       .digits(v_i_digits)
   );
@@ -537,7 +457,7 @@ module tqm_car_fd
   tqm_booth #(
       .Width(DataW)
   ) u_v_q_digits (
-      .value (v4_q.q),
+      .value (v5_q.q),
       .negate(1'b0),
       .digits(v_q_digits)
   );
@@ -546,48 +466,46 @@ module tqm_car_fd
       .XW    (DataW),
       .Digits(Digits),
       .Width (WideW)
-  ) u_vii5 (
-      .x     (v4_q.i),
+  ) u_vii6 (
+      .x     (v5_q.i),
       .digits(v_i_digits),
-      .sum   (vii5.sum),
-      .carry (vii5.carry)
+      .sum   (vii6.sum),
+      .carry (vii6.carry)
   );
 
   tqm_mul_cs #(
       .XW    (DataW),
       .Digits(Digits),
       .Width (WideW)
-  ) u_vqq5 (
-      .x     (v4_q.q),
+  ) u_vqq6 (
+      .x     (v5_q.q),
       .digits(v_q_digits),
-      .sum   (vqq5.sum),
-      .carry (vqq5.carry)
+      .sum   (vqq6.sum),
+      .carry (vqq6.carry)
   );
 
   tqm_mul_cs #(
       .XW    (DataW),
       .Digits(Digits),
       .Width (WideW)
-  ) u_viq5 (
-      .x     (v4_q.i),
+  ) u_viq6 (
+      .x     (v5_q.i),
       .digits(v_q_digits),
-      .sum   (viq5.sum),
-      .carry (viq5.carry)
+      .sum   (viq6.sum),
+      .carry (viq6.carry)
   );
 
   always_ff @(posedge clk) begin
-    vii5_q   <= vii5;
-    vqq5_q   <= vqq5;
-    viq5_q   <= viq5;
-    outer5_q <= m2u4_q >= (ProdW + 1)'(fd_ring(qam_q[4]));
-    gain5_q  <= fd_rsqrt(lead[0], frac);
-    shift5_q <= FdShiftW'(lead[4:1]) + FdShiftW'(FdNormBase);
+    vii6_q   <= vii6;
+    vqq6_q   <= vqq6;
+    viq6_q   <= viq6;
+    outer6_q <= m2u5_q >= (ProdW + 1)'(fd_ring(qam_q[5]));
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 6: fourth power of the outer points
+  // Stage 7: fourth power of the outer points
   // ---------------------------------------------------------------------------
-  cplx_t w6_q;
+  cplx_t w7_q;
   pair_t wi_pair;
   pair_t wq_pair;
   word_t wi_sum;
@@ -597,7 +515,7 @@ module tqm_car_fd
       .Width(WideW),
       .Terms(5)
   ) u_wi_csa (
-      .terms({vii5_q, ~vqq5_q.sum, ~vqq5_q.carry, WideW'((1 << 12) + 2)}),
+      .terms({vii6_q, ~vqq6_q.sum, ~vqq6_q.carry, WideW'((1 << 12) + 2)}),
       .sum  (wi_pair.sum),
       .carry(wi_pair.carry)
   );
@@ -615,7 +533,7 @@ module tqm_car_fd
       .Width(WideW),
       .Terms(3)
   ) u_wq_csa (
-      .terms({viq5_q, WideW'(1 << 11)}),
+      .terms({viq6_q, WideW'(1 << 11)}),
       .sum  (wq_pair.sum),
       .carry(wq_pair.carry)
   );
@@ -630,33 +548,33 @@ module tqm_car_fd
   );
 
   always_ff @(posedge clk) begin
-    if (outer5_q) begin
-      w6_q.i <= sat16($signed(wi_sum) >>> 13);
-      w6_q.q <= sat16($signed(wq_sum) >>> 12);
+    if (outer6_q) begin
+      w7_q.i <= sat16($signed(wi_sum) >>> 13);
+      w7_q.q <= sat16($signed(wq_sum) >>> 12);
     end else begin
-      w6_q <= '0;
+      w7_q <= '0;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 7: correlation with the previous symbol
+  // Stage 8: correlation with the previous symbol
   // ---------------------------------------------------------------------------
   digits_t w_i_digits;
   digits_t w_q_digits;
-  pair_t   qi7;
-  pair_t   iq7;
-  pair_t   ii7;
-  pair_t   qq7;
-  pair_t   qi7_q;
-  pair_t   iq7_q;
-  pair_t   ii7_q;
-  pair_t   qq7_q;
-  cplx_t   w7_q;
+  pair_t   qi8;
+  pair_t   iq8;
+  pair_t   ii8;
+  pair_t   qq8;
+  pair_t   qi8_q;
+  pair_t   iq8_q;
+  pair_t   ii8_q;
+  pair_t   qq8_q;
+  cplx_t   w8_q;
 
   tqm_booth #(
       .Width(DataW)
   ) u_w_i_digits (
-      .value (w6_q.i),
+      .value (w7_q.i),
       .negate(1'b0),
       .digits(w_i_digits)
   );
@@ -664,7 +582,7 @@ module tqm_car_fd
   tqm_booth #(
       .Width(DataW)
   ) u_w_q_digits (
-      .value (w6_q.q),
+      .value (w7_q.q),
       .negate(1'b0),
       .digits(w_q_digits)
   );
@@ -673,67 +591,67 @@ module tqm_car_fd
       .XW    (DataW),
       .Digits(Digits),
       .Width (WideW)
-  ) u_qi7 (
-      .x     (state_q[6].wprev.i),
+  ) u_qi8 (
+      .x     (state_q[7].wprev.i),
       .digits(w_q_digits),
-      .sum   (qi7.sum),
-      .carry (qi7.carry)
+      .sum   (qi8.sum),
+      .carry (qi8.carry)
   );
 
   tqm_mul_cs #(
       .XW    (DataW),
       .Digits(Digits),
       .Width (WideW)
-  ) u_iq7 (
-      .x     (state_q[6].wprev.q),
+  ) u_iq8 (
+      .x     (state_q[7].wprev.q),
       .digits(w_i_digits),
-      .sum   (iq7.sum),
-      .carry (iq7.carry)
+      .sum   (iq8.sum),
+      .carry (iq8.carry)
   );
 
   tqm_mul_cs #(
       .XW    (DataW),
       .Digits(Digits),
       .Width (WideW)
-  ) u_ii7 (
-      .x     (state_q[6].wprev.i),
+  ) u_ii8 (
+      .x     (state_q[7].wprev.i),
       .digits(w_i_digits),
-      .sum   (ii7.sum),
-      .carry (ii7.carry)
+      .sum   (ii8.sum),
+      .carry (ii8.carry)
   );
 
   tqm_mul_cs #(
       .XW    (DataW),
       .Digits(Digits),
       .Width (WideW)
-  ) u_qq7 (
-      .x     (state_q[6].wprev.q),
+  ) u_qq8 (
+      .x     (state_q[7].wprev.q),
       .digits(w_q_digits),
-      .sum   (qq7.sum),
-      .carry (qq7.carry)
+      .sum   (qq8.sum),
+      .carry (qq8.carry)
   );
 
   always_ff @(posedge clk) begin
-    qi7_q <= qi7;
-    iq7_q <= iq7;
-    ii7_q <= ii7;
-    qq7_q <= qq7;
-    w7_q  <= w6_q;
+    qi8_q <= qi8;
+    iq8_q <= iq8;
+    ii8_q <= ii8;
+    qq8_q <= qq8;
+    w8_q  <= w7_q;
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 8: next state and outputs
+  // Stage 9: next state and outputs
   // ---------------------------------------------------------------------------
   fd_state_t                  next;
   fd_state_t                  held;
 
   // Stage registers of the averages travel beside the state pipe.
-  logic signed [ FdFreqW-1:0] freq_q [5:7];
-  logic signed [  FdCohW-1:0] coh_q  [5:7];
-  logic        [FdCountW-1:0] count_q[5:7];
-  logic        [FdPowerW-1:0] power_q[5:7];
-  logic        [ FdGainW-1:0] gain_q [6:7];
-  logic        [FdShiftW-1:0] shift_q[6:7];
+  logic signed [ FdFreqW-1:0] freq_q [5:8];
+  logic signed [  FdCohW-1:0] coh_q  [5:8];
+  logic        [FdCountW-1:0] count_q[5:8];
+  logic        [FdPowerW-1:0] power_q[5:8];
+  logic        [ FdGainW-1:0] gain_q [6:8];
+  logic        [FdShiftW-1:0] shift_q[6:8];
 
   always_ff @(posedge clk) begin
     freq_q[5]  <= freq4_q;
@@ -742,14 +660,16 @@ module tqm_car_fd
     power_q[5] <= power4_q;
     gain_q[6]  <= gain5_q;
     shift_q[6] <= shift5_q;
-    for (int stage = 6; stage <= 7; stage++) begin
+    for (int stage = 6; stage <= 8; stage++) begin
       freq_q[stage]  <= freq_q[stage-1];
       coh_q[stage]   <= coh_q[stage-1];
       count_q[stage] <= count_q[stage-1];
       power_q[stage] <= power_q[stage-1];
     end
-    gain_q[7]  <= gain_q[6];
-    shift_q[7] <= shift_q[6];
+    for (int stage = 7; stage <= 8; stage++) begin
+      gain_q[stage]  <= gain_q[stage-1];
+      shift_q[stage] <= shift_q[stage-1];
+    end
   end
 
   // Correlation sums with the rounding half, the subtrahend as ~sum + ~carry + 2
@@ -764,7 +684,7 @@ module tqm_car_fd
       .Width(WideW),
       .Terms(5)
   ) u_pfreq_csa (
-      .terms({qi7_q, ~iq7_q.sum, ~iq7_q.carry, CorrHalf + WideW'(2)}),
+      .terms({qi8_q, ~iq8_q.sum, ~iq8_q.carry, CorrHalf + WideW'(2)}),
       .sum  (pfreq_pair.sum),
       .carry(pfreq_pair.carry)
   );
@@ -782,7 +702,7 @@ module tqm_car_fd
       .Width(WideW),
       .Terms(5)
   ) u_pcoh_csa (
-      .terms({ii7_q, qq7_q, CorrHalf}),
+      .terms({ii8_q, qq8_q, CorrHalf}),
       .sum  (pcoh_pair.sum),
       .carry(pcoh_pair.carry)
   );
@@ -797,17 +717,17 @@ module tqm_car_fd
   );
 
   always_comb begin
-    next       = state_q[7];
-    next.wprev = w7_q;
+    next       = state_q[8];
+    next.wprev = w8_q;
     next.pfreq = sat16($signed(pfreq_sum) >>> 12);
     next.pcoh  = sat16($signed(pcoh_sum) >>> 12);
-    next.power = power_q[7];
-    next.gain  = gain_q[7];
-    next.shift = shift_q[7];
-    next.freq  = freq_q[7];
-    next.coh   = coh_q[7];
-    next.count = count_q[7];
-    held       = state_q[7];
+    next.power = power_q[8];
+    next.gain  = gain_q[8];
+    next.shift = shift_q[8];
+    next.freq  = freq_q[8];
+    next.coh   = coh_q[8];
+    next.count = count_q[8];
+    held       = state_q[8];
   end
 
   function automatic logic signed [FdErrW-1:0] sat_err(input logic signed [FdFreqW-1:0] freq);

@@ -8,7 +8,7 @@ package tqm_rcv_pkg;
   // ---------------------------------------------------------------------------
   // Frequency detector
   // ---------------------------------------------------------------------------
-  localparam int unsigned LFd = 8;  // input strobe to next state
+  localparam int unsigned LFd = 9;  // input strobe to next state
   localparam int unsigned FdPowerW = 32;
   localparam int unsigned FdGainW = 15;
   localparam int unsigned FdShiftW = 5;

@@ -33,6 +33,7 @@ rtl/car/tqm_car_mix.sv
 rtl/car/tqm_car_derot.sv
 rtl/car/tqm_car_pd.sv
 rtl/car/tqm_car_loop.sv
+rtl/car/tqm_car_fd_norm.sv
 rtl/car/tqm_car_fd.sv
 rtl/car/tqm_car_sweep.sv
 rtl/car/tqm_car_jump.sv

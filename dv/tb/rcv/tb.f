@@ -13,6 +13,7 @@ rtl/pkg/tqm_pkg.sv
 rtl/car/tqm_rcv_pkg.sv
 
 // Recovery blocks
+rtl/car/tqm_car_fd_norm.sv
 rtl/car/tqm_car_fd.sv
 rtl/car/tqm_car_sweep.sv
 rtl/car/tqm_car_jump.sv
