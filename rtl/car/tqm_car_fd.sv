@@ -343,23 +343,23 @@ module tqm_car_fd
   // ---------------------------------------------------------------------------
   // Stage 5: square of u, next normalization
   // ---------------------------------------------------------------------------
-  cplx_t                      v5_q;
-  logic        [     ProdW:0] m2u5_q;
-  logic        [ FdGainW-1:0] gain5_q;
-  logic        [FdShiftW-1:0] shift5_q;
+  cplx_t                v5_q;
+  logic  [     ProdW:0] m2u5_q;
+  logic  [ FdGainW-1:0] gain5_q;
+  logic  [FdShiftW-1:0] shift5_q;
 
-  pair_t                      vi_pair;
-  pair_t                      vq_pair;
-  pair_t                      m2u_pair;
-  word_t                      vi_sum;
-  word_t                      vq_sum;
+  pair_t                vi_pair;
+  pair_t                vq_pair;
+  pair_t                m2u_pair;
+  word_t                vi_sum;
+  word_t                vq_sum;
   // The sum of two squares stays below 2^32
   /* verilator lint_off UNUSEDSIGNAL */
-  word_t                      m2u_sum;
+  word_t                m2u_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [         4:0] lead;
-  logic        [         3:0] frac;
-  logic        [FdPowerW+3:0] power_ext;
+  logic  [         4:0] lead;
+  logic  [         3:0] frac;
+  logic  [FdPowerW+3:0] power_ext;
 
   // Rounded difference, the subtrahend as ~sum + ~carry + 2
   tqm_csa #(

@@ -6,11 +6,11 @@ module tqm_car_fd_norm
   import tqm_pkg::*;
   import tqm_rcv_pkg::*;
 (
-    input  logic                clk,
-    input  cplx_t               y,
-    input  logic [ FdGainW-1:0] gain,
-    input  logic [FdShiftW-1:0] shift,
-    output cplx_t               u_q
+    input  logic                 clk,
+    input  cplx_t                y,
+    input  logic  [ FdGainW-1:0] gain,
+    input  logic  [FdShiftW-1:0] shift,
+    output cplx_t                u_q
 );
 
   localparam int unsigned WideW = 34;
@@ -43,13 +43,13 @@ module tqm_car_fd_norm
   // ---------------------------------------------------------------------------
   // Stage 1: gain products
   // ---------------------------------------------------------------------------
-  pair_t                 prod_i_q;
-  pair_t                 prod_q_q;
-  word_t                 round_q;
-  logic   [FdShiftW-1:0] shift1_q;
-  digits_t               gain_digits;
-  pair_t                 prod_i;
-  pair_t                 prod_q;
+  pair_t                  prod_i_q;
+  pair_t                  prod_q_q;
+  word_t                  round_q;
+  logic    [FdShiftW-1:0] shift1_q;
+  digits_t                gain_digits;
+  pair_t                  prod_i;
+  pair_t                  prod_q;
 
   tqm_booth #(
       .Width(DataW)
@@ -91,14 +91,14 @@ module tqm_car_fd_norm
   // ---------------------------------------------------------------------------
   // Stage 2: rounded sums
   // ---------------------------------------------------------------------------
-  word_t                 sum_i_q;
-  word_t                 sum_q_q;
-  word_t                 over_mask_q;
-  logic   [FdShiftW-1:0] shift2_q;
-  pair_t                 round_i_pair;
-  pair_t                 round_q_pair;
-  word_t                 sum_i;
-  word_t                 sum_q;
+  word_t                sum_i_q;
+  word_t                sum_q_q;
+  word_t                over_mask_q;
+  logic  [FdShiftW-1:0] shift2_q;
+  pair_t                round_i_pair;
+  pair_t                round_q_pair;
+  word_t                sum_i;
+  word_t                sum_q;
 
   tqm_csa #(
       .Width(WideW),
