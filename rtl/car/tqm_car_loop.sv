@@ -45,6 +45,8 @@ module tqm_car_loop
   pair_t ki_prod;
   pair_t kp_prod_q;
   pair_t ki_prod_q;
+  word_t kp_round_q;
+  word_t ki_round_q;
 
   assign pd_scaled = {pd, GainBase'(0)};
 
@@ -87,9 +89,13 @@ module tqm_car_loop
       .carry (ki_prod.carry)
   );
 
+  // The gain is held for both cycles, so the rounding constants are decoded
+  // beside the products.
   always_ff @(posedge clk) begin
-    kp_prod_q <= kp_prod;
-    ki_prod_q <= ki_prod;
+    kp_prod_q  <= kp_prod;
+    ki_prod_q  <= ki_prod;
+    kp_round_q <= round_const(gain.kp_shift);
+    ki_round_q <= round_const(gain.ki_shift);
   end
 
   // ---------------------------------------------------------------------------
@@ -110,7 +116,7 @@ module tqm_car_loop
       .Width(ScaledW),
       .Terms(3)
   ) u_kp_csa (
-      .terms({kp_prod_q, round_const(gain.kp_shift)}),
+      .terms({kp_prod_q, kp_round_q}),
       .sum  (kp_pair.sum),
       .carry(kp_pair.carry)
   );
@@ -119,7 +125,7 @@ module tqm_car_loop
       .Width(ScaledW),
       .Terms(3)
   ) u_ki_csa (
-      .terms({ki_prod_q, round_const(gain.ki_shift)}),
+      .terms({ki_prod_q, ki_round_q}),
       .sum  (ki_pair.sum),
       .carry(ki_pair.carry)
   );
