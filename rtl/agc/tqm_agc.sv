@@ -128,11 +128,7 @@ module tqm_agc
   always_ff @(posedge clk) begin
     if (live_q[TAgcCtx]) begin
       gain_q[0] <= rd_ctx.gain;
-      pow_q[0] <= '{
-          pshort: rd_ctx.pshort,
-          plong: rd_ctx.plong,
-          armed: rd_ctx.armed
-      };
+      pow_q[0]  <= '{pshort: rd_ctx.pshort, plong: rd_ctx.plong, armed: rd_ctx.armed};
     end
     for (int unsigned j = 1; j < GainHold; j++) begin
       if (live_q[TAgcCtx+4*j]) gain_q[j] <= gain_q[j-1];
@@ -490,6 +486,7 @@ module tqm_agc
   // Gain update
   // ---------------------------------------------------------------------------
   localparam int unsigned StepW = GainW + ErrW + 1;
+  localparam int unsigned GainSumW = GainAccW + 2;
   // Rounding half of the ratio, less 2048 in Q4.11
   localparam word_t ErrBias = WordW'(8192) - (WordW'(2048) << 14);
 
@@ -506,7 +503,8 @@ module tqm_agc
   logic        [         4:0] step_sh_q;
   word_t                      step_round_q;
   logic signed [   StepW-1:0] step_shift_q;
-  logic signed [     StepW:0] gain_sum;
+  logic                       step_large;
+  logic signed [GainSumW-1:0] gain_sum;
   logic        [GainAccW-1:0] gain_new;
 
   digits_t                    recip_digits;
@@ -577,11 +575,12 @@ module tqm_agc
       .sum     (ratio_sum)
   );
 
+  // Rounded step in carry-save form, added in the next cycle
   tqm_csa #(
       .Width(WordW),
       .Terms(3)
   ) u_step_csa (
-      .terms({step_q, step_round_q}),
+      .terms({step, step_round_q}),
       .sum  (step_pair.sum),
       .carry(step_pair.carry)
   );
@@ -589,8 +588,8 @@ module tqm_agc
   tqm_add_split #(
       .Width(WordW)
   ) u_step_add (
-      .a       (step_pair.sum),
-      .b       (step_pair.carry),
+      .a       (step_q.sum),
+      .b       (step_q.carry),
       .carry_in(1'b0),
       .sum     (step_sum)
   );
@@ -657,13 +656,13 @@ module tqm_agc
   always_ff @(posedge clk) begin
     if (live_q[4*7]) begin
       recip_digits_q <= recip_digits;
+      step_round_q   <= WordW'(1) << (5'(desc_q[6].agc_shift) + 5'd2);
     end
     if (live_q[TAgcCtx+4*4]) begin
       step_digits_q <= gain_digits_q;
     end
     if (live_q[4*8]) begin
-      step_sh_q    <= 5'(desc_q[7].agc_shift) + 5'd3;
-      step_round_q <= WordW'(1) << (5'(desc_q[7].agc_shift) + 5'd2);
+      step_sh_q <= 5'(desc_q[7].agc_shift) + 5'd3;
     end
   end
 
@@ -682,18 +681,23 @@ module tqm_agc
       err_q <= (err_wide > 20'sd32767) ? 16'sh7FFF : signed'(err_wide[ErrW-1:0]);
     end
     if (live_q[TAgcOut+3]) begin
-      step_q <= step;
+      step_q <= step_pair;
     end
     if (live_q[TAgcOut+4]) begin
       step_shift_q <= StepW'($signed(step_sum) >>> step_sh_q);
     end
   end
 
+  // A step of 2^24 or more takes the gain to its minimum whatever its old
+  // value, so only the low bits of the step enter the add. The error is never
+  // below -2048, so no step reaches -2^24.
+  assign step_large = !step_shift_q[StepW-1] && (|step_shift_q[StepW-2:GainAccW]);
+
   tqm_add_split #(
-      .Width(StepW + 1)
+      .Width(GainSumW)
   ) u_gain_add (
-      .a       ((StepW + 1)'(gain_q[5])),
-      .b       (~(StepW + 1)'(step_shift_q)),
+      .a       (GainSumW'(gain_q[5])),
+      .b       (~step_shift_q[GainSumW-1:0]),
       .carry_in(1'b1),
       .sum     (gain_sum)
   );
@@ -701,9 +705,11 @@ module tqm_agc
   always_comb begin
     if (next_q[2].freeze) begin
       gain_new = gain_q[5];
-    end else if (gain_sum < signed'((StepW + 1)'(GainMin))) begin
+    end else if (step_large) begin
       gain_new = GainMin;
-    end else if (gain_sum > signed'((StepW + 1)'(GainMax))) begin
+    end else if (gain_sum < signed'(GainSumW'(GainMin))) begin
+      gain_new = GainMin;
+    end else if (gain_sum > signed'(GainSumW'(GainMax))) begin
       gain_new = GainMax;
     end else begin
       gain_new = gain_sum[GainAccW-1:0];

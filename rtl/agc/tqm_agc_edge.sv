@@ -6,13 +6,13 @@ module tqm_agc_edge
   import tqm_pkg::*;
   import tqm_agc_pkg::*;
 (
-    input  logic               clk,
-    input  logic    [TMet:1]   live,
-           tqm_pair_if.dst     interp,
-    input  band_t              band_rd,
-    input  logic               freeze,
-    output band_t              band_wr,
-    output logic               band_ok
+    input  logic                    clk,
+    input  logic           [TMet:1] live,
+           tqm_pair_if.dst          interp,
+    input  band_t                   band_rd,
+    input  logic                    freeze,
+    output band_t                   band_wr,
+    output logic                    band_ok
 );
 
   // ---------------------------------------------------------------------------
@@ -21,14 +21,6 @@ module tqm_agc_edge
   localparam int unsigned ReadHold = 3;  // cycles 14 to 25
   localparam int unsigned NextHold = 3;  // cycles 25 to 36
   localparam int unsigned CheckHold = 6;  // cycles 27 to 50
-
-  // z_on + j z_mid and z_on - j z_mid
-  typedef struct packed {
-    logic signed [EdgeW-1:0] hi_i;
-    logic signed [EdgeW-1:0] hi_q;
-    logic signed [EdgeW-1:0] lo_i;
-    logic signed [EdgeW-1:0] lo_q;
-  } edge_t;
 
   localparam int unsigned WordW = 2 * EdgeW;
   localparam int unsigned Digits = (EdgeW + 1) / 2;
@@ -63,45 +55,46 @@ module tqm_agc_edge
   // ---------------------------------------------------------------------------
   // Edge squares
   // ---------------------------------------------------------------------------
-  edge_t edge_q;
-  csa_t  edge_sq_q[4];
-  csa_t  edge_sq  [4];
+  logic signed [EdgeW-1:0] edge_in  [4];
+  logic signed [EdgeW-1:0] edge_q   [4];
+  csa_t                    edge_sq_q[4];
+  csa_t                    edge_sq  [4];
+
+  // z_on + j z_mid and z_on - j z_mid
+  assign edge_in[0] = EdgeW'(interp.pair.on.i) - EdgeW'(interp.pair.mid.q);
+  assign edge_in[1] = EdgeW'(interp.pair.on.q) + EdgeW'(interp.pair.mid.i);
+  assign edge_in[2] = EdgeW'(interp.pair.on.i) + EdgeW'(interp.pair.mid.q);
+  assign edge_in[3] = EdgeW'(interp.pair.on.q) - EdgeW'(interp.pair.mid.i);
 
   always_ff @(posedge clk) begin
-    if (interp.valid) begin
-      edge_q <= '{
-          hi_i: EdgeW'(interp.pair.on.i) - EdgeW'(interp.pair.mid.q),
-          hi_q: EdgeW'(interp.pair.on.q) + EdgeW'(interp.pair.mid.i),
-          lo_i: EdgeW'(interp.pair.on.i) + EdgeW'(interp.pair.mid.q),
-          lo_q: EdgeW'(interp.pair.on.q) - EdgeW'(interp.pair.mid.i)
-      };
-    end
+    if (interp.valid) edge_q <= edge_in;
   end
 
-  // The squares stay in carry-save form and are added in the band sums
+  // Digits are recoded beside the edge sums, and the squares stay in
+  // carry-save form until the band sums
   for (genvar k = 0; k < 4; k++) begin : g_square
-    logic signed [EdgeW-1:0] value;
-    digits_t                 digits;
-
-    assign value = (k == 0) ? edge_q.hi_i :
-                   (k == 1) ? edge_q.hi_q :
-                   (k == 2) ? edge_q.lo_i : edge_q.lo_q;
+    digits_t digits;
+    digits_t digits_q;
 
     tqm_booth #(
         .Width(EdgeW)
     ) u_digits (
-        .value (value),
+        .value (edge_in[k]),
         .negate(1'b0),
         .digits(digits)
     );
+
+    always_ff @(posedge clk) begin
+      if (interp.valid) digits_q <= digits;
+    end
 
     tqm_mul_cs #(
         .XW    (EdgeW),
         .Digits(Digits),
         .Width (WordW)
     ) u_square (
-        .x     (value),
-        .digits(digits),
+        .x     (edge_q[k]),
+        .digits(digits_q),
         .sum   (edge_sq[k].sum),
         .carry (edge_sq[k].carry)
     );
@@ -184,7 +177,7 @@ module tqm_agc_edge
 
   logic signed [CheckW-1:0] gap_q;
   logic signed [CheckW-1:0] total_q;
-  logic                     ok_q   [CheckHold];
+  logic                     ok_q    [CheckHold];
 
   always_ff @(posedge clk) begin
     if (live[TGate+1]) begin
