@@ -132,7 +132,7 @@ module tqm_agc_tb;
   function automatic void reference(ref rec_t r);
     ref_ctx_t c;
     ref_ctx_t n;
-    longint p, hi, lo, g, pa, pn, e, gain;
+    longint p, hi, lo, g, pa, pn, e, step, gain;
     longint on_i, on_q, mid_i, mid_q;
     longint y     [4];
     longint f     [4];
@@ -181,8 +181,14 @@ module tqm_agc_tb;
     pn   = rnd(pa, 12);
     pn   = (pn > 65535) ? 65535 : pn;
     e    = sat(rnd(pn * RqTable[r.code], 14) - 2048, 16);
-    gain = c.gain - rnd(g * e, r.agc_shift + 3);
-    gain = (gain < 256) ? 256 : (gain > BandMax) ? BandMax : gain;
+    step = rnd(g * e, r.agc_shift + 3);
+    gain = c.gain - step;
+    if (!r.gate.freeze) begin
+      if (step >= (1 << 24) || step < -(1 << 24)) count_hit("gain step beyond 2^24");
+      if (gain < 256) count_hit("gain at minimum");
+      if (gain > BandMax) count_hit("gain at maximum");
+    end
+    gain   = (gain < 256) ? 256 : (gain > BandMax) ? BandMax : gain;
     n.gain = r.gate.freeze ? c.gain : gain;
 
     // power report of Pl'
@@ -217,7 +223,8 @@ module tqm_agc_tb;
     r.init = !ctx_valid[ch] || $urandom_range(0, 4999) == 0;
     if (r.init) begin
       code[ch] = $urandom_range(0, 4);
-      agc_shift[ch] = $urandom_range(6, 10);
+      // Small shifts drive the gain to both limits
+      agc_shift[ch] = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 5) : $urandom_range(6, 10);
       offset[ch] = ($urandom_range(0, 3) == 0) ? 0.0 : uniform(-0.25, 0.25);
       level[ch] = 200.0 + $urandom_range(0, 8000);
       count_hit("init");
@@ -252,7 +259,7 @@ module tqm_agc_tb;
       r.interp.mid.q = 16'sh8000;
     end
     r.mf = pair_t'({$urandom, $urandom});
-    if ($urandom_range(0, 1)) begin
+    if (amp == 0.0 || $urandom_range(0, 1)) begin
       r.mf.on.i  = 16'(r.interp.on.i >>> 2);
       r.mf.on.q  = 16'(r.interp.on.q >>> 2);
       r.mf.mid.i = 16'(r.interp.mid.i >>> 2);
@@ -389,7 +396,7 @@ module tqm_agc_tb;
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
-  localparam int NumRequired = 8;
+  localparam int NumRequired = 11;
 
   string required[NumRequired] = '{
       "init",
@@ -399,7 +406,10 @@ module tqm_agc_tb;
       "band ok",
       "band rejected",
       "frozen",
-      "band power limited"
+      "band power limited",
+      "gain step beyond 2^24",
+      "gain at minimum",
+      "gain at maximum"
   };
 
   initial begin
