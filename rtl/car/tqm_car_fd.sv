@@ -84,14 +84,18 @@ module tqm_car_fd
   logic        [    PfWideW-1:0]      pf_sum;
   logic        [    PfWideW-1:0]      pf_carry;
   cplx_t                              u3_q;
+  digits_t                            u_i_digits_q;
+  digits_t                            u_q_digits_q;
 
-  // The normalized sample u takes stages 1 to 3
+  // The normalized sample u and its digits take stages 1 to 3
   tqm_car_fd_norm u_norm (
-      .clk  (clk),
-      .y    (y),
-      .gain (state_in.gain),
-      .shift(state_in.shift),
-      .u_q  (u3_q)
+      .clk         (clk),
+      .y           (y),
+      .gain        (state_in.gain),
+      .shift       (state_in.shift),
+      .u_q         (u3_q),
+      .u_i_digits_q(u_i_digits_q),
+      .u_q_digits_q(u_q_digits_q)
   );
 
   // Products in carry-save form, added in stage 2
@@ -261,27 +265,9 @@ module tqm_car_fd
   logic signed [  FdCohW-1:0] coh4_q;
   logic        [FdCountW-1:0] count4_q;
 
-  digits_t                    u_i_digits;
-  digits_t                    u_q_digits;
   pair_t                      uii4;
   pair_t                      uqq4;
   pair_t                      uiq4;
-
-  tqm_booth #(
-      .Width(DataW)
-  ) u_u_i_digits (
-      .value (u3_q.i),
-      .negate(1'b0),
-      .digits(u_i_digits)
-  );
-
-  tqm_booth #(
-      .Width(DataW)
-  ) u_u_q_digits (
-      .value (u3_q.q),
-      .negate(1'b0),
-      .digits(u_q_digits)
-  );
 
   tqm_mul_cs #(
       .XW    (DataW),
@@ -289,7 +275,7 @@ module tqm_car_fd
       .Width (WideW)
   ) u_uii4 (
       .x     (u3_q.i),
-      .digits(u_i_digits),
+      .digits(u_i_digits_q),
       .sum   (uii4.sum),
       .carry (uii4.carry)
   );
@@ -300,7 +286,7 @@ module tqm_car_fd
       .Width (WideW)
   ) u_uqq4 (
       .x     (u3_q.q),
-      .digits(u_q_digits),
+      .digits(u_q_digits_q),
       .sum   (uqq4.sum),
       .carry (uqq4.carry)
   );
@@ -311,7 +297,7 @@ module tqm_car_fd
       .Width (WideW)
   ) u_uiq4 (
       .x     (u3_q.i),
-      .digits(u_q_digits),
+      .digits(u_q_digits_q),
       .sum   (uiq4.sum),
       .carry (uiq4.carry)
   );
@@ -559,8 +545,10 @@ module tqm_car_fd
   // ---------------------------------------------------------------------------
   // Stage 8: correlation with the previous symbol
   // ---------------------------------------------------------------------------
-  digits_t w_i_digits;
-  digits_t w_q_digits;
+  digits_t wprev_i_digits;
+  digits_t wprev_q_digits;
+  digits_t wprev_i_digits_q;
+  digits_t wprev_q_digits_q;
   pair_t   qi8;
   pair_t   iq8;
   pair_t   ii8;
@@ -571,29 +559,35 @@ module tqm_car_fd
   pair_t   qq8_q;
   cplx_t   w8_q;
 
+  // The stored sample is recoded in stage 7, so that w only enters the rows
   tqm_booth #(
       .Width(DataW)
-  ) u_w_i_digits (
-      .value (w7_q.i),
+  ) u_wprev_i_digits (
+      .value (state_q[6].wprev.i),
       .negate(1'b0),
-      .digits(w_i_digits)
+      .digits(wprev_i_digits)
   );
 
   tqm_booth #(
       .Width(DataW)
-  ) u_w_q_digits (
-      .value (w7_q.q),
+  ) u_wprev_q_digits (
+      .value (state_q[6].wprev.q),
       .negate(1'b0),
-      .digits(w_q_digits)
+      .digits(wprev_q_digits)
   );
+
+  always_ff @(posedge clk) begin
+    wprev_i_digits_q <= wprev_i_digits;
+    wprev_q_digits_q <= wprev_q_digits;
+  end
 
   tqm_mul_cs #(
       .XW    (DataW),
       .Digits(Digits),
       .Width (WideW)
   ) u_qi8 (
-      .x     (state_q[7].wprev.i),
-      .digits(w_q_digits),
+      .x     (w7_q.q),
+      .digits(wprev_i_digits_q),
       .sum   (qi8.sum),
       .carry (qi8.carry)
   );
@@ -603,8 +597,8 @@ module tqm_car_fd
       .Digits(Digits),
       .Width (WideW)
   ) u_iq8 (
-      .x     (state_q[7].wprev.q),
-      .digits(w_i_digits),
+      .x     (w7_q.i),
+      .digits(wprev_q_digits_q),
       .sum   (iq8.sum),
       .carry (iq8.carry)
   );
@@ -614,8 +608,8 @@ module tqm_car_fd
       .Digits(Digits),
       .Width (WideW)
   ) u_ii8 (
-      .x     (state_q[7].wprev.i),
-      .digits(w_i_digits),
+      .x     (w7_q.i),
+      .digits(wprev_i_digits_q),
       .sum   (ii8.sum),
       .carry (ii8.carry)
   );
@@ -625,8 +619,8 @@ module tqm_car_fd
       .Digits(Digits),
       .Width (WideW)
   ) u_qq8 (
-      .x     (state_q[7].wprev.q),
-      .digits(w_q_digits),
+      .x     (w7_q.q),
+      .digits(wprev_q_digits_q),
       .sum   (qq8.sum),
       .carry (qq8.carry)
   );

@@ -5,16 +5,19 @@
 module tqm_car_fd_norm
   import tqm_pkg::*;
   import tqm_rcv_pkg::*;
-(
-    input  logic                 clk,
-    input  cplx_t                y,
-    input  logic  [ FdGainW-1:0] gain,
-    input  logic  [FdShiftW-1:0] shift,
-    output cplx_t                u_q
+#(
+    localparam int unsigned Digits = (DataW + 1) / 2
+) (
+    input  logic                      clk,
+    input  cplx_t                     y,
+    input  logic  [ FdGainW-1:0]      gain,
+    input  logic  [FdShiftW-1:0]      shift,
+    output cplx_t                     u_q,
+    output logic  [  Digits-1:0][2:0] u_i_digits_q,
+    output logic  [  Digits-1:0][2:0] u_q_digits_q
 );
 
   localparam int unsigned WideW = 34;
-  localparam int unsigned Digits = (DataW + 1) / 2;
 
   typedef logic [WideW-1:0] word_t;
   typedef logic [Digits-1:0][2:0] digits_t;
@@ -144,11 +147,35 @@ module tqm_car_fd_norm
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: shift and limit
+  // Stage 3: shift and limit, digits of u
   // ---------------------------------------------------------------------------
+  cplx_t   u;
+  digits_t u_i_digits;
+  digits_t u_q_digits;
+
+  assign u.i = shift_sat(sum_i_q, over_mask_q, shift2_q);
+  assign u.q = shift_sat(sum_q_q, over_mask_q, shift2_q);
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_u_i_digits (
+      .value (u.i),
+      .negate(1'b0),
+      .digits(u_i_digits)
+  );
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_u_q_digits (
+      .value (u.q),
+      .negate(1'b0),
+      .digits(u_q_digits)
+  );
+
   always_ff @(posedge clk) begin
-    u_q.i <= shift_sat(sum_i_q, over_mask_q, shift2_q);
-    u_q.q <= shift_sat(sum_q_q, over_mask_q, shift2_q);
+    u_q          <= u;
+    u_i_digits_q <= u_i_digits;
+    u_q_digits_q <= u_q_digits;
   end
 
 endmodule
