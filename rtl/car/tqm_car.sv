@@ -26,7 +26,7 @@ module tqm_car
   localparam int unsigned TDelta = THold;
   localparam int unsigned TInteg = THold + 2;
   localparam int unsigned TCoarseUp = THold + 4;
-  localparam int unsigned TPhi = TEqOut - 3;
+  localparam int unsigned TPhi = TEqOut - 4;
   localparam int unsigned TStep = TCarWr - 2;
   localparam int unsigned TFdTerm = TLoad + 1;
   localparam int unsigned TSweepOut = TLoad + LSweep;

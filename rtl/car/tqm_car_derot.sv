@@ -68,7 +68,9 @@ module tqm_car_derot
     if (phi_valid) index_q <= PhaseIdxW'((phi + IdxRound) >> (PhaseAccW - PhaseIdxW));
   end
 
-  tqm_sincos u_sincos (
+  tqm_sincos #(
+      .ReadStage(1'b1)
+  ) u_sincos (
       .clk  (clk),
       .index(index_q),
       .cos_q(cos_q),

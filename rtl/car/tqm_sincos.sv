@@ -6,7 +6,8 @@ module tqm_sincos
   import tqm_car_pkg::*;
   import tqm_sincos_rom_pkg::*;
 #(
-    parameter bit Magnitude = 1'b0  // outputs without the quadrant sign
+    parameter bit Magnitude = 1'b0,  // outputs without the quadrant sign
+    parameter bit ReadStage = 1'b0   // table reads registered, outputs a cycle later
 ) (
     input  logic                        clk,
     input  logic        [PhaseIdxW-1:0] index,
@@ -32,6 +33,9 @@ module tqm_sincos
   logic        [SinIdxW-1:0] offset;
   logic signed [  TrigW-1:0] rising;
   logic signed [  TrigW-1:0] falling;
+  logic        [        1:0] fold_quadrant;
+  logic signed [  TrigW-1:0] fold_rising;
+  logic signed [  TrigW-1:0] fold_falling;
   logic signed [  TrigW-1:0] cos_d;
   logic signed [  TrigW-1:0] sin_d;
 
@@ -42,28 +46,40 @@ module tqm_sincos
   assign rising   = TrigW'(SinRom[{1'b0, offset}]);
   assign falling  = TrigW'(CosRom[offset]);
 
+  if (ReadStage) begin : g_read_stage
+    always_ff @(posedge clk) begin
+      fold_quadrant <= quadrant;
+      fold_rising   <= rising;
+      fold_falling  <= falling;
+    end
+  end else begin : g_read_direct
+    assign fold_quadrant = quadrant;
+    assign fold_rising   = rising;
+    assign fold_falling  = falling;
+  end
+
   // Quadrant fold
   always_comb begin
     if (Magnitude) begin
-      cos_d = quadrant[0] ? rising : falling;
-      sin_d = quadrant[0] ? falling : rising;
+      cos_d = fold_quadrant[0] ? fold_rising : fold_falling;
+      sin_d = fold_quadrant[0] ? fold_falling : fold_rising;
     end else begin
-      unique case (quadrant)
+      unique case (fold_quadrant)
         2'd0: begin
-          cos_d = falling;
-          sin_d = rising;
+          cos_d = fold_falling;
+          sin_d = fold_rising;
         end
         2'd1: begin
-          cos_d = -rising;
-          sin_d = falling;
+          cos_d = -fold_rising;
+          sin_d = fold_falling;
         end
         2'd2: begin
-          cos_d = -falling;
-          sin_d = -rising;
+          cos_d = -fold_falling;
+          sin_d = -fold_rising;
         end
         2'd3: begin
-          cos_d = rising;
-          sin_d = -falling;
+          cos_d = fold_rising;
+          sin_d = -fold_falling;
         end
       endcase
     end
