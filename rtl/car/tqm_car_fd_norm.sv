@@ -31,13 +31,13 @@ module tqm_car_fd_norm
   // The limit test reads the rounded sum before the shift, with a mask of
   // the bits at 15 + shift and above, so it runs beside the shifter.
   function automatic logic signed [DataW-1:0] shift_sat(input word_t value, input word_t mask,
-                                                        input logic [FdShiftW-1:0] shift);
+                                                        input logic [FdShiftW-1:0] amount);
     // Only the low 16 bits of the shifted sum are read
     /* verilator lint_off UNUSEDSIGNAL */
     logic signed [WideW-1:0] shifted;
     /* verilator lint_on UNUSEDSIGNAL */
     logic                    over;
-    shifted = $signed(value) >>> shift;
+    shifted = $signed(value) >>> amount;
     over    = |((value ^ {WideW{value[WideW-1]}}) & mask);
     if (over) return value[WideW-1] ? 16'sh8000 : 16'sh7fff;
     return DataW'(shifted);
