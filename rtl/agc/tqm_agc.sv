@@ -401,6 +401,7 @@ module tqm_agc
   digits_t gain_digits;
   csa_t    prod          [4];
   word_t   prod_sum      [4];
+  cplx_t   y_on;
 
   function automatic logic signed [DataW-1:0] scale_round(input word_t x);
     logic signed [ProdW-1:0] r;
@@ -466,13 +467,15 @@ module tqm_agc
     );
   end
 
+  assign y_on = '{q: scale_round(prod_sum[3]), i: scale_round(prod_sum[2])};
+
   always_ff @(posedge clk) begin
     if (mf.valid) begin
       prod_q <= prod;
     end
     if (live_q[TMf+1]) begin
       y_mid_q <= '{q: scale_round(prod_sum[1]), i: scale_round(prod_sum[0])};
-      y_on_q  <= '{q: scale_round(prod_sum[3]), i: scale_round(prod_sum[2])};
+      y_on_q  <= y_on;
     end
     if (live_q[TAgcOut-1]) begin
       scaled_q <= '{on: y_on_q, mid: y_mid_q};
@@ -516,6 +519,8 @@ module tqm_agc
   word_t                      step_sum;
   digits_t                    out_i_digits;
   digits_t                    out_q_digits;
+  digits_t                    out_i_digits_q;
+  digits_t                    out_q_digits_q;
   csa_t                       out_sq_i;
   csa_t                       out_sq_q;
   csa_t                       out_pair;
@@ -594,11 +599,12 @@ module tqm_agc
       .sum     (step_sum)
   );
 
-  // Output squares in carry-save form, rounded in the next cycle
+  // Output squares in carry-save form, rounded in the next cycle. Their
+  // digits are recoded as the output is rounded.
   tqm_booth #(
       .Width(MulW)
   ) u_out_i_digits (
-      .value (MulW'(y_on_q.i)),
+      .value (MulW'(y_on.i)),
       .negate(1'b0),
       .digits(out_i_digits)
   );
@@ -606,7 +612,7 @@ module tqm_agc
   tqm_booth #(
       .Width(MulW)
   ) u_out_q_digits (
-      .value (MulW'(y_on_q.q)),
+      .value (MulW'(y_on.q)),
       .negate(1'b0),
       .digits(out_q_digits)
   );
@@ -617,7 +623,7 @@ module tqm_agc
       .Width (WordW)
   ) u_out_sq_i (
       .x     (MulW'(y_on_q.i)),
-      .digits(out_i_digits),
+      .digits(out_i_digits_q),
       .sum   (out_sq_i.sum),
       .carry (out_sq_i.carry)
   );
@@ -628,7 +634,7 @@ module tqm_agc
       .Width (WordW)
   ) u_out_sq_q (
       .x     (MulW'(y_on_q.q)),
-      .digits(out_q_digits),
+      .digits(out_q_digits_q),
       .sum   (out_sq_q.sum),
       .carry (out_sq_q.carry)
   );
@@ -667,6 +673,10 @@ module tqm_agc
   end
 
   always_ff @(posedge clk) begin
+    if (live_q[TMf+1]) begin
+      out_i_digits_q <= out_i_digits;
+      out_q_digits_q <= out_q_digits;
+    end
     if (live_q[TAgcOut-1]) begin
       out_sq_i_q <= out_sq_i;
       out_sq_q_q <= out_sq_q;

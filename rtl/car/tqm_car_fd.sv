@@ -329,23 +329,28 @@ module tqm_car_fd
   // ---------------------------------------------------------------------------
   // Stage 5: square of u, next normalization
   // ---------------------------------------------------------------------------
-  cplx_t                v5_q;
-  logic  [     ProdW:0] m2u5_q;
-  logic  [ FdGainW-1:0] gain5_q;
-  logic  [FdShiftW-1:0] shift5_q;
+  cplx_t                  v5;
+  cplx_t                  v5_q;
+  digits_t                v_i_digits;
+  digits_t                v_q_digits;
+  digits_t                v_i_digits_q;
+  digits_t                v_q_digits_q;
+  logic    [     ProdW:0] m2u5_q;
+  logic    [ FdGainW-1:0] gain5_q;
+  logic    [FdShiftW-1:0] shift5_q;
 
-  pair_t                vi_pair;
-  pair_t                vq_pair;
-  pair_t                m2u_pair;
-  word_t                vi_sum;
-  word_t                vq_sum;
+  pair_t                  vi_pair;
+  pair_t                  vq_pair;
+  pair_t                  m2u_pair;
+  word_t                  vi_sum;
+  word_t                  vq_sum;
   // The sum of two squares stays below 2^32
   /* verilator lint_off UNUSEDSIGNAL */
-  word_t                m2u_sum;
+  word_t                  m2u_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic  [         4:0] lead;
-  logic  [         3:0] frac;
-  logic  [FdPowerW+3:0] power_ext;
+  logic    [         4:0] lead;
+  logic    [         3:0] frac;
+  logic    [FdPowerW+3:0] power_ext;
 
   // Rounded difference, the subtrahend as ~sum + ~carry + 2
   tqm_csa #(
@@ -411,9 +416,33 @@ module tqm_car_fd
     frac      = power_ext[6'(lead)+:4];
   end
 
+  // Digits of v for stage 6
+  assign v5.i = sat16($signed(vi_sum) >>> 12);
+  assign v5.q = sat16($signed(vq_sum) >>> 11);
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_v_i_digits (
+      .value (v5.i),
+      .negate(1'b0),
+      .digits(v_i_digits)
+  );
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_v_q_digits (
+      .value (v5.q),
+      .negate(1'b0),
+      .digits(v_q_digits)
+  );
+
   always_ff @(posedge clk) begin
-    v5_q.i   <= sat16($signed(vi_sum) >>> 12);
-    v5_q.q   <= sat16($signed(vq_sum) >>> 11);
+    v_i_digits_q <= v_i_digits;
+    v_q_digits_q <= v_q_digits;
+  end
+
+  always_ff @(posedge clk) begin
+    v5_q     <= v5;
     m2u5_q   <= m2u_sum[ProdW:0];
     gain5_q  <= fd_rsqrt(lead[0], frac);
     shift5_q <= FdShiftW'(lead[4:1]) + FdShiftW'(FdNormBase);
@@ -422,31 +451,13 @@ module tqm_car_fd
   // ---------------------------------------------------------------------------
   // Stage 6: fourth-power products, ring test
   // ---------------------------------------------------------------------------
-  pair_t   vii6_q;
-  pair_t   vqq6_q;
-  pair_t   viq6_q;
-  logic    outer6_q;
-  digits_t v_i_digits;
-  digits_t v_q_digits;
-  pair_t   vii6;
-  pair_t   vqq6;
-  pair_t   viq6;
-
-  tqm_booth #(
-      .Width(DataW)
-  ) u_v_i_digits (
-      .value (v5_q.i),
-      .negate(1'b0),
-      .digits(v_i_digits)
-  );
-
-  tqm_booth #(
-      .Width(DataW)
-  ) u_v_q_digits (
-      .value (v5_q.q),
-      .negate(1'b0),
-      .digits(v_q_digits)
-  );
+  pair_t vii6_q;
+  pair_t vqq6_q;
+  pair_t viq6_q;
+  logic  outer6_q;
+  pair_t vii6;
+  pair_t vqq6;
+  pair_t viq6;
 
   tqm_mul_cs #(
       .XW    (DataW),
@@ -454,7 +465,7 @@ module tqm_car_fd
       .Width (WideW)
   ) u_vii6 (
       .x     (v5_q.i),
-      .digits(v_i_digits),
+      .digits(v_i_digits_q),
       .sum   (vii6.sum),
       .carry (vii6.carry)
   );
@@ -465,7 +476,7 @@ module tqm_car_fd
       .Width (WideW)
   ) u_vqq6 (
       .x     (v5_q.q),
-      .digits(v_q_digits),
+      .digits(v_q_digits_q),
       .sum   (vqq6.sum),
       .carry (vqq6.carry)
   );
@@ -476,7 +487,7 @@ module tqm_car_fd
       .Width (WideW)
   ) u_viq6 (
       .x     (v5_q.i),
-      .digits(v_q_digits),
+      .digits(v_q_digits_q),
       .sum   (viq6.sum),
       .carry (viq6.carry)
   );
