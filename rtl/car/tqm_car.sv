@@ -54,6 +54,7 @@ module tqm_car
   localparam int unsigned SCoarse = stage_at(TCoarse);
 
   localparam int unsigned MulW = FreqW / 2;
+  localparam int unsigned NormGainW = tqm_rcv_pkg::FdGainW;
   localparam int unsigned OffProdW = MulW + RateW;
   localparam int unsigned OffRound = 1 << (MulW - 1);
   localparam logic signed [CoarseW-1:0] MixRound = 1 << (CoarseFracW - 1);
@@ -498,18 +499,33 @@ module tqm_car
   // ---------------------------------------------------------------------------
   // Frequency and phase-jump detectors
   // ---------------------------------------------------------------------------
-  fd_state_t   fd_state;
+  fd_state_t                   fd_state;
   // Strobe for the bound checker, the write takes the state on a fixed cycle
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        fd_valid;
+  logic                        fd_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  jump_state_t jump_state;
-  jump_state_t jump_next_q;
-  logic        jump_valid;
-  logic        phase_jump;
-  logic        phase_dir;
-  logic        jump_seen_q;
-  logic        jump_dir_q;
+  jump_state_t                 jump_state;
+  jump_state_t                 jump_next_q;
+  logic                        jump_valid;
+  logic                        phase_jump;
+  logic                        phase_dir;
+  logic                        jump_seen_q;
+  logic                        jump_dir_q;
+
+  // The normalization gain gets a register of its own, loaded a cycle ahead,
+  // because the bits of the stage register drive too many loads for the
+  // products that start from them.
+  logic        [NormGainW-1:0] fd_gain_q;
+  fd_state_t                   fd_state_in;
+
+  always_ff @(posedge clk) begin
+    if (at_cycle(TY - 1, phase_q)) fd_gain_q <= stage_q[SY].ctx.fd.gain;
+  end
+
+  always_comb begin
+    fd_state_in      = stage_q[SY].ctx.fd;
+    fd_state_in.gain = fd_gain_q;
+  end
 
   // fd_err and fd_lock reach the loop and the metrics as the state read at the
   // channel's next slot, so the outputs of this symbol are left open.
@@ -518,7 +534,7 @@ module tqm_car
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (y.valid),
-      .state_in (stage_q[SY].ctx.fd),
+      .state_in (fd_state_in),
       .y        (y_data),
       .qam      (stage_q[SY].qam),
       .clear    (stage_q[SY].init || stage_q[SY].mode != CAR_FD),

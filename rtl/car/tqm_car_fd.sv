@@ -257,9 +257,9 @@ module tqm_car_fd
   // ---------------------------------------------------------------------------
   // Stage 4: products of u, power update
   // ---------------------------------------------------------------------------
-  pair_t                      uii4_q;
-  pair_t                      uqq4_q;
-  pair_t                      uiq4_q;
+  pair_t                      vi4_q;
+  pair_t                      vq4_q;
+  pair_t                      m2u4_q;
   logic        [FdPowerW-1:0] power4_q;
   logic signed [ FdFreqW-1:0] freq4_q;
   logic signed [  FdCohW-1:0] coh4_q;
@@ -268,6 +268,9 @@ module tqm_car_fd
   pair_t                      uii4;
   pair_t                      uqq4;
   pair_t                      uiq4;
+  pair_t                      vi_pair;
+  pair_t                      vq_pair;
+  pair_t                      m2u_pair;
 
   tqm_mul_cs #(
       .XW    (DataW),
@@ -302,6 +305,34 @@ module tqm_car_fd
       .carry (uiq4.carry)
   );
 
+  // Terms of v and of its magnitude, the subtrahend as ~sum + ~carry + 2
+  tqm_csa #(
+      .Width(WideW),
+      .Terms(5)
+  ) u_vi_csa (
+      .terms({uii4, ~uqq4.sum, ~uqq4.carry, WideW'((1 << 11) + 2)}),
+      .sum  (vi_pair.sum),
+      .carry(vi_pair.carry)
+  );
+
+  tqm_csa #(
+      .Width(WideW),
+      .Terms(3)
+  ) u_vq_csa (
+      .terms({uiq4, WideW'(1 << 10)}),
+      .sum  (vq_pair.sum),
+      .carry(vq_pair.carry)
+  );
+
+  tqm_csa #(
+      .Width(WideW),
+      .Terms(4)
+  ) u_m2u_csa (
+      .terms({uii4, uqq4}),
+      .sum  (m2u_pair.sum),
+      .carry(m2u_pair.carry)
+  );
+
   // The updated power stays within 32 bits
   /* verilator lint_off UNUSEDSIGNAL */
   logic [Mag2W:0] power_sum;
@@ -317,9 +348,9 @@ module tqm_car_fd
   );
 
   always_ff @(posedge clk) begin
-    uii4_q   <= uii4;
-    uqq4_q   <= uqq4;
-    uiq4_q   <= uiq4;
+    vi4_q    <= vi_pair;
+    vq4_q    <= vq_pair;
+    m2u4_q   <= m2u_pair;
     power4_q <= power_sum[FdPowerW-1:0];
     freq4_q  <= freq3_q;
     coh4_q   <= coh3_q;
@@ -339,9 +370,6 @@ module tqm_car_fd
   logic    [ FdGainW-1:0] gain5_q;
   logic    [FdShiftW-1:0] shift5_q;
 
-  pair_t                  vi_pair;
-  pair_t                  vq_pair;
-  pair_t                  m2u_pair;
   word_t                  vi_sum;
   word_t                  vq_sum;
   // The sum of two squares stays below 2^32
@@ -352,57 +380,29 @@ module tqm_car_fd
   logic    [         3:0] frac;
   logic    [FdPowerW+3:0] power_ext;
 
-  // Rounded difference, the subtrahend as ~sum + ~carry + 2
-  tqm_csa #(
-      .Width(WideW),
-      .Terms(5)
-  ) u_vi_csa (
-      .terms({uii4_q, ~uqq4_q.sum, ~uqq4_q.carry, WideW'((1 << 11) + 2)}),
-      .sum  (vi_pair.sum),
-      .carry(vi_pair.carry)
-  );
-
   tqm_add_split #(
       .Width(WideW)
   ) u_vi_add (
-      .a       (vi_pair.sum),
-      .b       (vi_pair.carry),
+      .a       (vi4_q.sum),
+      .b       (vi4_q.carry),
       .carry_in(1'b0),
       .sum     (vi_sum)
-  );
-
-  tqm_csa #(
-      .Width(WideW),
-      .Terms(3)
-  ) u_vq_csa (
-      .terms({uiq4_q, WideW'(1 << 10)}),
-      .sum  (vq_pair.sum),
-      .carry(vq_pair.carry)
   );
 
   tqm_add_split #(
       .Width(WideW)
   ) u_vq_add (
-      .a       (vq_pair.sum),
-      .b       (vq_pair.carry),
+      .a       (vq4_q.sum),
+      .b       (vq4_q.carry),
       .carry_in(1'b0),
       .sum     (vq_sum)
-  );
-
-  tqm_csa #(
-      .Width(WideW),
-      .Terms(4)
-  ) u_m2u_csa (
-      .terms({uii4_q, uqq4_q}),
-      .sum  (m2u_pair.sum),
-      .carry(m2u_pair.carry)
   );
 
   tqm_add_split #(
       .Width(WideW)
   ) u_m2u_add (
-      .a       (m2u_pair.sum),
-      .b       (m2u_pair.carry),
+      .a       (m2u4_q.sum),
+      .b       (m2u4_q.carry),
       .carry_in(1'b0),
       .sum     (m2u_sum)
   );
