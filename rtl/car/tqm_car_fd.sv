@@ -43,6 +43,13 @@ module tqm_car_fd
     return DataW'(value);
   endfunction
 
+  function automatic digits_t limit_digits(input logic signed [WideW-1:0] value, input digits_t raw,
+                                           input digits_t max, input digits_t min);
+    if (value > WideW'(32767)) return max;
+    if (value < -WideW'(32768)) return min;
+    return raw;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Control pipe
   // ---------------------------------------------------------------------------
@@ -257,9 +264,9 @@ module tqm_car_fd
   // ---------------------------------------------------------------------------
   // Stage 4: products of u, power update
   // ---------------------------------------------------------------------------
-  pair_t                      vi4_q;
-  pair_t                      vq4_q;
-  pair_t                      m2u4_q;
+  pair_t                      uii4_q;
+  pair_t                      uqq4_q;
+  pair_t                      uiq4_q;
   logic        [FdPowerW-1:0] power4_q;
   logic signed [ FdFreqW-1:0] freq4_q;
   logic signed [  FdCohW-1:0] coh4_q;
@@ -268,9 +275,6 @@ module tqm_car_fd
   pair_t                      uii4;
   pair_t                      uqq4;
   pair_t                      uiq4;
-  pair_t                      vi_pair;
-  pair_t                      vq_pair;
-  pair_t                      m2u_pair;
 
   tqm_mul_cs #(
       .XW    (DataW),
@@ -305,34 +309,6 @@ module tqm_car_fd
       .carry (uiq4.carry)
   );
 
-  // Terms of v and of its magnitude, the subtrahend as ~sum + ~carry + 2
-  tqm_csa #(
-      .Width(WideW),
-      .Terms(5)
-  ) u_vi_csa (
-      .terms({uii4, ~uqq4.sum, ~uqq4.carry, WideW'((1 << 11) + 2)}),
-      .sum  (vi_pair.sum),
-      .carry(vi_pair.carry)
-  );
-
-  tqm_csa #(
-      .Width(WideW),
-      .Terms(3)
-  ) u_vq_csa (
-      .terms({uiq4, WideW'(1 << 10)}),
-      .sum  (vq_pair.sum),
-      .carry(vq_pair.carry)
-  );
-
-  tqm_csa #(
-      .Width(WideW),
-      .Terms(4)
-  ) u_m2u_csa (
-      .terms({uii4, uqq4}),
-      .sum  (m2u_pair.sum),
-      .carry(m2u_pair.carry)
-  );
-
   // The updated power stays within 32 bits
   /* verilator lint_off UNUSEDSIGNAL */
   logic [Mag2W:0] power_sum;
@@ -348,9 +324,9 @@ module tqm_car_fd
   );
 
   always_ff @(posedge clk) begin
-    vi4_q    <= vi_pair;
-    vq4_q    <= vq_pair;
-    m2u4_q   <= m2u_pair;
+    uii4_q   <= uii4;
+    uqq4_q   <= uqq4;
+    uiq4_q   <= uiq4;
     power4_q <= power_sum[FdPowerW-1:0];
     freq4_q  <= freq3_q;
     coh4_q   <= coh3_q;
@@ -360,49 +336,86 @@ module tqm_car_fd
   // ---------------------------------------------------------------------------
   // Stage 5: square of u, next normalization
   // ---------------------------------------------------------------------------
-  cplx_t                  v5;
-  cplx_t                  v5_q;
-  digits_t                v_i_digits;
-  digits_t                v_q_digits;
-  digits_t                v_i_digits_q;
-  digits_t                v_q_digits_q;
-  logic    [     ProdW:0] m2u5_q;
-  logic    [ FdGainW-1:0] gain5_q;
-  logic    [FdShiftW-1:0] shift5_q;
+  cplx_t                      v5;
+  cplx_t                      v5_q;
+  logic signed [   WideW-1:0] vi_shifted;
+  logic signed [   WideW-1:0] vq_shifted;
+  digits_t                    raw_i_digits;
+  digits_t                    raw_q_digits;
+  digits_t                    max_digits;
+  digits_t                    min_digits;
+  digits_t                    v_i_digits;
+  digits_t                    v_q_digits;
+  digits_t                    v_i_digits_q;
+  digits_t                    v_q_digits_q;
+  logic        [     ProdW:0] m2u5_q;
+  logic        [ FdGainW-1:0] gain5_q;
+  logic        [FdShiftW-1:0] shift5_q;
 
-  word_t                  vi_sum;
-  word_t                  vq_sum;
+  pair_t                      vi_pair;
+  pair_t                      vq_pair;
+  pair_t                      m2u_pair;
+  word_t                      vi_sum;
+  word_t                      vq_sum;
   // The sum of two squares stays below 2^32
   /* verilator lint_off UNUSEDSIGNAL */
-  word_t                  m2u_sum;
+  word_t                      m2u_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic    [         4:0] lead;
-  logic    [         3:0] frac;
-  logic    [FdPowerW+3:0] power_ext;
+  logic        [         4:0] lead;
+  logic        [         3:0] frac;
+  logic        [FdPowerW+3:0] power_ext;
+
+  // Rounded difference, the subtrahend as ~sum + ~carry + 2
+  tqm_csa #(
+      .Width(WideW),
+      .Terms(5)
+  ) u_vi_csa (
+      .terms({uii4_q, ~uqq4_q.sum, ~uqq4_q.carry, WideW'((1 << 11) + 2)}),
+      .sum  (vi_pair.sum),
+      .carry(vi_pair.carry)
+  );
 
   tqm_add_split #(
       .Width(WideW)
   ) u_vi_add (
-      .a       (vi4_q.sum),
-      .b       (vi4_q.carry),
+      .a       (vi_pair.sum),
+      .b       (vi_pair.carry),
       .carry_in(1'b0),
       .sum     (vi_sum)
+  );
+
+  tqm_csa #(
+      .Width(WideW),
+      .Terms(3)
+  ) u_vq_csa (
+      .terms({uiq4_q, WideW'(1 << 10)}),
+      .sum  (vq_pair.sum),
+      .carry(vq_pair.carry)
   );
 
   tqm_add_split #(
       .Width(WideW)
   ) u_vq_add (
-      .a       (vq4_q.sum),
-      .b       (vq4_q.carry),
+      .a       (vq_pair.sum),
+      .b       (vq_pair.carry),
       .carry_in(1'b0),
       .sum     (vq_sum)
+  );
+
+  tqm_csa #(
+      .Width(WideW),
+      .Terms(4)
+  ) u_m2u_csa (
+      .terms({uii4_q, uqq4_q}),
+      .sum  (m2u_pair.sum),
+      .carry(m2u_pair.carry)
   );
 
   tqm_add_split #(
       .Width(WideW)
   ) u_m2u_add (
-      .a       (m2u4_q.sum),
-      .b       (m2u4_q.carry),
+      .a       (m2u_pair.sum),
+      .b       (m2u_pair.carry),
       .carry_in(1'b0),
       .sum     (m2u_sum)
   );
@@ -416,25 +429,47 @@ module tqm_car_fd
     frac      = power_ext[6'(lead)+:4];
   end
 
-  // Digits of v for stage 6
-  assign v5.i = sat16($signed(vi_sum) >>> 12);
-  assign v5.q = sat16($signed(vq_sum) >>> 11);
+  assign vi_shifted = $signed(vi_sum) >>> 12;
+  assign vq_shifted = $signed(vq_sum) >>> 11;
+  assign v5.i       = sat16(vi_shifted);
+  assign v5.q       = sat16(vq_shifted);
 
+  // Digits of v for stage 6. The sums are recoded beside the limit test, and
+  // a limited value takes the digits of the limit.
   tqm_booth #(
       .Width(DataW)
   ) u_v_i_digits (
-      .value (v5.i),
+      .value (DataW'(vi_shifted)),
       .negate(1'b0),
-      .digits(v_i_digits)
+      .digits(raw_i_digits)
   );
 
   tqm_booth #(
       .Width(DataW)
   ) u_v_q_digits (
-      .value (v5.q),
+      .value (DataW'(vq_shifted)),
       .negate(1'b0),
-      .digits(v_q_digits)
+      .digits(raw_q_digits)
   );
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_max_digits (
+      .value (16'sh7fff),
+      .negate(1'b0),
+      .digits(max_digits)
+  );
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_min_digits (
+      .value (16'sh8000),
+      .negate(1'b0),
+      .digits(min_digits)
+  );
+
+  assign v_i_digits = limit_digits(vi_shifted, raw_i_digits, max_digits, min_digits);
+  assign v_q_digits = limit_digits(vq_shifted, raw_q_digits, max_digits, min_digits);
 
   always_ff @(posedge clk) begin
     v_i_digits_q <= v_i_digits;
