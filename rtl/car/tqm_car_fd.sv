@@ -43,13 +43,6 @@ module tqm_car_fd
     return DataW'(value);
   endfunction
 
-  function automatic digits_t limit_digits(input logic signed [WideW-1:0] value, input digits_t raw,
-                                           input digits_t max, input digits_t min);
-    if (value > WideW'(32767)) return max;
-    if (value < -WideW'(32768)) return min;
-    return raw;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Control pipe
   // ---------------------------------------------------------------------------
@@ -336,18 +329,12 @@ module tqm_car_fd
   // ---------------------------------------------------------------------------
   // Stage 5: square of u, next normalization
   // ---------------------------------------------------------------------------
-  cplx_t                      v5;
   cplx_t                      v5_q;
+  cplx_t                      v_raw_q;
+  logic        [         1:0] v_high_q;
+  logic        [         1:0] v_low_q;
   logic signed [   WideW-1:0] vi_shifted;
   logic signed [   WideW-1:0] vq_shifted;
-  digits_t                    raw_i_digits;
-  digits_t                    raw_q_digits;
-  digits_t                    max_digits;
-  digits_t                    min_digits;
-  digits_t                    v_i_digits;
-  digits_t                    v_q_digits;
-  digits_t                    v_i_digits_q;
-  digits_t                    v_q_digits_q;
   logic        [     ProdW:0] m2u5_q;
   logic        [ FdGainW-1:0] gain5_q;
   logic        [FdShiftW-1:0] shift5_q;
@@ -431,53 +418,21 @@ module tqm_car_fd
 
   assign vi_shifted = $signed(vi_sum) >>> 12;
   assign vq_shifted = $signed(vq_sum) >>> 11;
-  assign v5.i       = sat16(vi_shifted);
-  assign v5.q       = sat16(vq_shifted);
 
-  // Digits of v for stage 6. The sums are recoded beside the limit test, and
-  // a limited value takes the digits of the limit.
-  tqm_booth #(
-      .Width(DataW)
-  ) u_v_i_digits (
-      .value (DataW'(vi_shifted)),
-      .negate(1'b0),
-      .digits(raw_i_digits)
-  );
-
-  tqm_booth #(
-      .Width(DataW)
-  ) u_v_q_digits (
-      .value (DataW'(vq_shifted)),
-      .negate(1'b0),
-      .digits(raw_q_digits)
-  );
-
-  tqm_booth #(
-      .Width(DataW)
-  ) u_max_digits (
-      .value (16'sh7fff),
-      .negate(1'b0),
-      .digits(max_digits)
-  );
-
-  tqm_booth #(
-      .Width(DataW)
-  ) u_min_digits (
-      .value (16'sh8000),
-      .negate(1'b0),
-      .digits(min_digits)
-  );
-
-  assign v_i_digits = limit_digits(vi_shifted, raw_i_digits, max_digits, min_digits);
-  assign v_q_digits = limit_digits(vq_shifted, raw_q_digits, max_digits, min_digits);
-
+  // The bits of v drive too many loads to feed the recoding of stage 6 as
+  // well, so the digits start from the unlimited value and its limit flags.
   always_ff @(posedge clk) begin
-    v_i_digits_q <= v_i_digits;
-    v_q_digits_q <= v_q_digits;
+    v5_q.i      <= sat16(vi_shifted);
+    v5_q.q      <= sat16(vq_shifted);
+    v_raw_q.i   <= DataW'(vi_shifted);
+    v_raw_q.q   <= DataW'(vq_shifted);
+    v_high_q[0] <= vi_shifted > WideW'(32767);
+    v_high_q[1] <= vq_shifted > WideW'(32767);
+    v_low_q[0]  <= vi_shifted < -WideW'(32768);
+    v_low_q[1]  <= vq_shifted < -WideW'(32768);
   end
 
   always_ff @(posedge clk) begin
-    v5_q     <= v5;
     m2u5_q   <= m2u_sum[ProdW:0];
     gain5_q  <= fd_rsqrt(lead[0], frac);
     shift5_q <= FdShiftW'(lead[4:1]) + FdShiftW'(FdNormBase);
@@ -486,13 +441,35 @@ module tqm_car_fd
   // ---------------------------------------------------------------------------
   // Stage 6: fourth-power products, ring test
   // ---------------------------------------------------------------------------
-  pair_t vii6_q;
-  pair_t vqq6_q;
-  pair_t viq6_q;
-  logic  outer6_q;
-  pair_t vii6;
-  pair_t vqq6;
-  pair_t viq6;
+  pair_t   vii6_q;
+  pair_t   vqq6_q;
+  pair_t   viq6_q;
+  logic    outer6_q;
+  cplx_t   v_limited;
+  digits_t v_i_digits;
+  digits_t v_q_digits;
+  pair_t   vii6;
+  pair_t   vqq6;
+  pair_t   viq6;
+
+  assign v_limited.i = v_high_q[0] ? 16'sh7fff : v_low_q[0] ? 16'sh8000 : v_raw_q.i;
+  assign v_limited.q = v_high_q[1] ? 16'sh7fff : v_low_q[1] ? 16'sh8000 : v_raw_q.q;
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_v_i_digits (
+      .value (v_limited.i),
+      .negate(1'b0),
+      .digits(v_i_digits)
+  );
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_v_q_digits (
+      .value (v_limited.q),
+      .negate(1'b0),
+      .digits(v_q_digits)
+  );
 
   tqm_mul_cs #(
       .XW    (DataW),
@@ -500,7 +477,7 @@ module tqm_car_fd
       .Width (WideW)
   ) u_vii6 (
       .x     (v5_q.i),
-      .digits(v_i_digits_q),
+      .digits(v_i_digits),
       .sum   (vii6.sum),
       .carry (vii6.carry)
   );
@@ -511,7 +488,7 @@ module tqm_car_fd
       .Width (WideW)
   ) u_vqq6 (
       .x     (v5_q.q),
-      .digits(v_q_digits_q),
+      .digits(v_q_digits),
       .sum   (vqq6.sum),
       .carry (vqq6.carry)
   );
@@ -522,7 +499,7 @@ module tqm_car_fd
       .Width (WideW)
   ) u_viq6 (
       .x     (v5_q.i),
-      .digits(v_q_digits_q),
+      .digits(v_q_digits),
       .sum   (viq6.sum),
       .carry (viq6.carry)
   );
