@@ -329,28 +329,23 @@ module tqm_car_fd
   // ---------------------------------------------------------------------------
   // Stage 5: square of u, next normalization
   // ---------------------------------------------------------------------------
-  cplx_t                      v5_q;
-  cplx_t                      v_raw_q;
-  logic        [         1:0] v_high_q;
-  logic        [         1:0] v_low_q;
-  logic signed [   WideW-1:0] vi_shifted;
-  logic signed [   WideW-1:0] vq_shifted;
-  logic        [     ProdW:0] m2u5_q;
-  logic        [ FdGainW-1:0] gain5_q;
-  logic        [FdShiftW-1:0] shift5_q;
+  cplx_t                v5_q;
+  logic  [     ProdW:0] m2u5_q;
+  logic  [ FdGainW-1:0] gain5_q;
+  logic  [FdShiftW-1:0] shift5_q;
 
-  pair_t                      vi_pair;
-  pair_t                      vq_pair;
-  pair_t                      m2u_pair;
-  word_t                      vi_sum;
-  word_t                      vq_sum;
+  pair_t                vi_pair;
+  pair_t                vq_pair;
+  pair_t                m2u_pair;
+  word_t                vi_sum;
+  word_t                vq_sum;
   // The sum of two squares stays below 2^32
   /* verilator lint_off UNUSEDSIGNAL */
-  word_t                      m2u_sum;
+  word_t                m2u_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [         4:0] lead;
-  logic        [         3:0] frac;
-  logic        [FdPowerW+3:0] power_ext;
+  logic  [         4:0] lead;
+  logic  [         3:0] frac;
+  logic  [FdPowerW+3:0] power_ext;
 
   // Rounded difference, the subtrahend as ~sum + ~carry + 2
   tqm_csa #(
@@ -416,23 +411,9 @@ module tqm_car_fd
     frac      = power_ext[6'(lead)+:4];
   end
 
-  assign vi_shifted = $signed(vi_sum) >>> 12;
-  assign vq_shifted = $signed(vq_sum) >>> 11;
-
-  // The bits of v drive too many loads to feed the recoding of stage 6 as
-  // well, so the digits start from the unlimited value and its limit flags.
   always_ff @(posedge clk) begin
-    v5_q.i      <= sat16(vi_shifted);
-    v5_q.q      <= sat16(vq_shifted);
-    v_raw_q.i   <= DataW'(vi_shifted);
-    v_raw_q.q   <= DataW'(vq_shifted);
-    v_high_q[0] <= vi_shifted > WideW'(32767);
-    v_high_q[1] <= vq_shifted > WideW'(32767);
-    v_low_q[0]  <= vi_shifted < -WideW'(32768);
-    v_low_q[1]  <= vq_shifted < -WideW'(32768);
-  end
-
-  always_ff @(posedge clk) begin
+    v5_q.i   <= sat16($signed(vi_sum) >>> 12);
+    v5_q.q   <= sat16($signed(vq_sum) >>> 11);
     m2u5_q   <= m2u_sum[ProdW:0];
     gain5_q  <= fd_rsqrt(lead[0], frac);
     shift5_q <= FdShiftW'(lead[4:1]) + FdShiftW'(FdNormBase);
@@ -445,20 +426,16 @@ module tqm_car_fd
   pair_t   vqq6_q;
   pair_t   viq6_q;
   logic    outer6_q;
-  cplx_t   v_limited;
   digits_t v_i_digits;
   digits_t v_q_digits;
   pair_t   vii6;
   pair_t   vqq6;
   pair_t   viq6;
 
-  assign v_limited.i = v_high_q[0] ? 16'sh7fff : v_low_q[0] ? 16'sh8000 : v_raw_q.i;
-  assign v_limited.q = v_high_q[1] ? 16'sh7fff : v_low_q[1] ? 16'sh8000 : v_raw_q.q;
-
   tqm_booth #(
       .Width(DataW)
   ) u_v_i_digits (
-      .value (v_limited.i),
+      .value (v5_q.i),
       .negate(1'b0),
       .digits(v_i_digits)
   );
@@ -466,7 +443,7 @@ module tqm_car_fd
   tqm_booth #(
       .Width(DataW)
   ) u_v_q_digits (
-      .value (v_limited.q),
+      .value (v5_q.q),
       .negate(1'b0),
       .digits(v_q_digits)
   );
