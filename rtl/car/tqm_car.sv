@@ -150,6 +150,7 @@ module tqm_car
   logic signed [      FreqW-1:0] delta_q;
   logic signed [      FreqW-1:0] integ1_q;
   digits_t                       rate_digits;
+  digits_t                       rate_digits_q;
   pair_t                         mul_hi_q;
   pair_t                         mul_lo_q;
   logic signed [   OffProdW-1:0] mul_hi2_q;
@@ -167,7 +168,8 @@ module tqm_car
 
   assign hold = freeze_q || !(stage_q[SHold].mode inside {CAR_FD, CAR_DD});
 
-  // Offload products modulo 2^32, the unsigned ratio with a zero sign bit
+  // Offload products modulo 2^32, the unsigned ratio with a zero sign bit,
+  // recoded beside the shift of the integrator
   tqm_booth #(
       .Width(RateW + 1)
   ) u_rate_digits (
@@ -182,7 +184,7 @@ module tqm_car
       .Width (OffProdW)
   ) u_mul_hi (
       .x     ({delta_q[FreqW-1], delta_q[FreqW-1:MulW]}),
-      .digits(rate_digits),
+      .digits(rate_digits_q),
       .sum   (mul_hi.sum),
       .carry (mul_hi.carry)
   );
@@ -193,7 +195,7 @@ module tqm_car
       .Width (OffProdW)
   ) u_mul_lo (
       .x     ({1'b0, delta_q[MulW-1:0]}),
-      .digits(rate_digits),
+      .digits(rate_digits_q),
       .sum   (mul_lo.sum),
       .carry (mul_lo.carry)
   );
@@ -252,6 +254,7 @@ module tqm_car
     if (at_cycle(TDelta, phase_q)) begin
       if (hold || stage_q[SHold].offload_shift == ShiftW'(OffloadOff)) delta_q <= '0;
       else delta_q <= stage_q[SHold].ctx.integ >>> stage_q[SHold].offload_shift;
+      rate_digits_q <= rate_digits;
     end
 
     integ1_q <= integ1;
