@@ -488,7 +488,6 @@ module tqm_agc
   // ---------------------------------------------------------------------------
   // Gain update
   // ---------------------------------------------------------------------------
-  localparam int unsigned StepW = GainW + ErrW + 1;
   localparam int unsigned GainSumW = GainAccW + 2;
   // Rounding half of the ratio, less 2048 in Q4.11
   localparam word_t ErrBias = WordW'(8192) - (WordW'(2048) << 14);
@@ -505,8 +504,9 @@ module tqm_agc
   csa_t                       step_q;
   logic        [         4:0] step_sh_q;
   word_t                      step_round_q;
-  logic signed [   StepW-1:0] step_shift_q;
-  logic                       step_large;
+  word_t                      large_mask_q;
+  logic        [GainSumW-1:0] step_shift_q;
+  logic                       step_large_q;
   logic signed [GainSumW-1:0] gain_sum;
   logic        [GainAccW-1:0] gain_new;
 
@@ -691,23 +691,24 @@ module tqm_agc
       err_q <= (err_wide > 20'sd32767) ? 16'sh7FFF : signed'(err_wide[ErrW-1:0]);
     end
     if (live_q[TAgcOut+3]) begin
-      step_q <= step_pair;
+      step_q       <= step_pair;
+      large_mask_q <= ~((WordW'(1) << (6'(desc_q[7].agc_shift) + 6'd27)) - 1'b1);
     end
     if (live_q[TAgcOut+4]) begin
-      step_shift_q <= StepW'($signed(step_sum) >>> step_sh_q);
+      step_shift_q <= GainSumW'($signed(step_sum) >>> step_sh_q);
+      step_large_q <= !step_sum[WordW-1] && (|(step_sum & large_mask_q));
     end
   end
 
   // A step of 2^24 or more takes the gain to its minimum whatever its old
-  // value, so only the low bits of the step enter the add. The error is never
-  // below -2048, so no step reaches -2^24.
-  assign step_large = !step_shift_q[StepW-1] && (|step_shift_q[StepW-2:GainAccW]);
-
+  // value, so only the low bits of the step are kept for the add. Its mask
+  // test runs beside the shift. The error is never below -2048, so no step
+  // reaches -2^24.
   tqm_add_split #(
       .Width(GainSumW)
   ) u_gain_add (
       .a       (GainSumW'(gain_q[5])),
-      .b       (~step_shift_q[GainSumW-1:0]),
+      .b       (~step_shift_q),
       .carry_in(1'b1),
       .sum     (gain_sum)
   );
@@ -715,7 +716,7 @@ module tqm_agc
   always_comb begin
     if (next_q[2].freeze) begin
       gain_new = gain_q[5];
-    end else if (step_large) begin
+    end else if (step_large_q) begin
       gain_new = GainMin;
     end else if (gain_sum < signed'(GainSumW'(GainMin))) begin
       gain_new = GainMin;
