@@ -64,6 +64,7 @@ rtl/tim/tqm_tim_loop.sv
 rtl/tim/tqm_tim.sv
 
 // Gain control
+rtl/agc/tqm_agc_edge.sv
 rtl/agc/tqm_agc.sv
 
 // Equalizer
@@ -81,6 +82,7 @@ rtl/car/tqm_car_mix.sv
 rtl/car/tqm_car_derot.sv
 rtl/car/tqm_car_pd.sv
 rtl/car/tqm_car_loop.sv
+rtl/car/tqm_car_fd_norm.sv
 rtl/car/tqm_car_fd.sv
 rtl/car/tqm_car_sweep.sv
 rtl/car/tqm_car_jump.sv

@@ -22,7 +22,6 @@ module tqm_agc
   // ---------------------------------------------------------------------------
   // A value computed at cycle c is kept in a chain of registers reloaded every
   // 4 cycles, so entry j holds it during cycles c+4j+1 to c+4j+4.
-  localparam int unsigned TCtx = TAgcRd + 1;  // 13
   localparam int unsigned DescHold = 9;  // cycles 1 to 36
   localparam int unsigned GainHold = 6;  // cycles 14 to 37
   localparam int unsigned PowHold = 3;  // cycles 14 to 25
@@ -40,34 +39,17 @@ module tqm_agc
   } desc_t;
 
   typedef struct packed {
-    logic [PowW-1:0]  pshort;
-    logic [PowW-1:0]  plong;
-    logic [ArmW-1:0]  armed;
-    logic [BandW-1:0] bhi;
-    logic [BandW-1:0] blo;
+    logic [PowW-1:0] pshort;
+    logic [PowW-1:0] plong;
+    logic [ArmW-1:0] armed;
   } pow_t;
 
   typedef struct packed {
-    logic [PowW-1:0]  pshort;
-    logic [PowW-1:0]  plong;
-    logic [ArmW-1:0]  armed;
-    logic [BandW-1:0] bhi;
-    logic [BandW-1:0] blo;
-    logic             freeze;
+    logic [PowW-1:0] pshort;
+    logic [PowW-1:0] plong;
+    logic [ArmW-1:0] armed;
+    logic            freeze;
   } next_t;
-
-  // z_on + j z_mid and z_on - j z_mid
-  typedef struct packed {
-    logic signed [EdgeW-1:0] hi_i;
-    logic signed [EdgeW-1:0] hi_q;
-    logic signed [EdgeW-1:0] lo_i;
-    logic signed [EdgeW-1:0] lo_q;
-  } edge_t;
-
-  typedef struct packed {
-    logic [BandW-1:0] hi;
-    logic [BandW-1:0] lo;
-  } band_t;
 
   // ---------------------------------------------------------------------------
   // Arithmetic helpers
@@ -85,7 +67,6 @@ module tqm_agc
     word_t sum;
     word_t carry;
   } csa_t;
-
 
   // ---------------------------------------------------------------------------
   // Slot strobes
@@ -145,21 +126,15 @@ module tqm_agc
   end
 
   always_ff @(posedge clk) begin
-    if (live_q[TCtx]) begin
+    if (live_q[TAgcCtx]) begin
       gain_q[0] <= rd_ctx.gain;
-      pow_q[0] <= '{
-          pshort: rd_ctx.pshort,
-          plong: rd_ctx.plong,
-          armed: rd_ctx.armed,
-          bhi: rd_ctx.bhi,
-          blo: rd_ctx.blo
-      };
+      pow_q[0]  <= '{pshort: rd_ctx.pshort, plong: rd_ctx.plong, armed: rd_ctx.armed};
     end
     for (int unsigned j = 1; j < GainHold; j++) begin
-      if (live_q[TCtx+4*j]) gain_q[j] <= gain_q[j-1];
+      if (live_q[TAgcCtx+4*j]) gain_q[j] <= gain_q[j-1];
     end
     for (int unsigned j = 1; j < PowHold; j++) begin
-      if (live_q[TCtx+4*j]) pow_q[j] <= pow_q[j-1];
+      if (live_q[TAgcCtx+4*j]) pow_q[j] <= pow_q[j-1];
     end
   end
 
@@ -167,11 +142,11 @@ module tqm_agc
   assign thresh_wide = {15'd0, pow_q[0].plong} << desc_q[3].imp_shift;
 
   always_ff @(posedge clk) begin
-    if (live_q[TCtx+1]) begin
+    if (live_q[TAgcCtx+1]) begin
       thresh_q[0] <= (|thresh_wide[46:PowW]) ? '1 : thresh_wide[PowW-1:0];
     end
     for (int unsigned j = 1; j < PowHold; j++) begin
-      if (live_q[TCtx+1+4*j]) thresh_q[j] <= thresh_q[j-1];
+      if (live_q[TAgcCtx+1+4*j]) thresh_q[j] <= thresh_q[j-1];
     end
   end
 
@@ -332,85 +307,26 @@ module tqm_agc
   assign gate.gate  = gate_q;
 
   // ---------------------------------------------------------------------------
-  // Band-edge powers
+  // Band-edge powers, checked by the sequencer
   // ---------------------------------------------------------------------------
-  localparam int unsigned BandInW = WordW - BandShift;
-  localparam word_t BandHalf = WordW'(1) << (BandShift - 1);
+  band_t band_rd;
+  band_t band_wr;
+  band_t band_met;
 
-  edge_t                     edge_q;
-  logic        [  WordW-1:0] edge_sq_q  [4];
-  band_t                     band_in_q;
-  logic signed [    BandW:0] band_diff_q[2];
-  band_t                     band_upd_q;
-  // The shift of the rounding drops the low bits of both sums
-  /* verilator lint_off UNUSEDSIGNAL */
-  word_t                     hi_power;
-  word_t                     lo_power;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        [BandInW-1:0] hi_round;
-  logic        [BandInW-1:0] lo_round;
+  assign band_rd = '{hi: rd_ctx.bhi, lo: rd_ctx.blo};
 
-  function automatic logic [BandW-1:0] band_sat(input logic [BandInW-1:0] value);
-    return (|value[BandInW-1:BandW]) ? '1 : value[BandW-1:0];
-  endfunction
+  tqm_agc_edge u_edge (
+      .clk     (clk),
+      .live    (live_q),
+      .interp  (interp),
+      .band_rd (band_rd),
+      .freeze  (gate_q.freeze),
+      .band_wr (band_wr),
+      .band_met(band_met)
+  );
 
-  for (genvar side = 0; side < 2; side++) begin : g_band_sum
-    csa_t  band_pair;
-    word_t band_power;
-
-    tqm_csa #(
-        .Width(WordW),
-        .Terms(3)
-    ) u_band_csa (
-        .terms({edge_sq_q[2*side], edge_sq_q[2*side+1], BandHalf}),
-        .sum  (band_pair.sum),
-        .carry(band_pair.carry)
-    );
-
-    tqm_add_split #(
-        .Width(WordW)
-    ) u_band_add (
-        .a       (band_pair.sum),
-        .b       (band_pair.carry),
-        .carry_in(1'b0),
-        .sum     (band_power)
-    );
-  end
-
-  assign hi_power = g_band_sum[0].band_power;
-  assign lo_power = g_band_sum[1].band_power;
-  assign hi_round = hi_power[WordW-1:BandShift];
-  assign lo_round = lo_power[WordW-1:BandShift];
-
-  always_ff @(posedge clk) begin
-    if (interp.valid) begin
-      edge_q <= '{
-          hi_i: EdgeW'(interp.pair.on.i) - EdgeW'(interp.pair.mid.q),
-          hi_q: EdgeW'(interp.pair.on.q) + EdgeW'(interp.pair.mid.i),
-          lo_i: EdgeW'(interp.pair.on.i) + EdgeW'(interp.pair.mid.q),
-          lo_q: EdgeW'(interp.pair.on.q) - EdgeW'(interp.pair.mid.i)
-      };
-    end
-    if (live_q[TInterp+1]) begin
-      edge_sq_q[0] <= unsigned'(WordW'(edge_q.hi_i * edge_q.hi_i));
-      edge_sq_q[1] <= unsigned'(WordW'(edge_q.hi_q * edge_q.hi_q));
-      edge_sq_q[2] <= unsigned'(WordW'(edge_q.lo_i * edge_q.lo_i));
-      edge_sq_q[3] <= unsigned'(WordW'(edge_q.lo_q * edge_q.lo_q));
-    end
-    if (live_q[TInterp+2]) begin
-      band_in_q <= '{hi: band_sat(hi_round), lo: band_sat(lo_round)};
-    end
-    if (live_q[TInterp+3]) begin
-      band_diff_q[0] <= signed'({1'b0, band_in_q.hi}) - signed'({1'b0, pow_q[2].bhi});
-      band_diff_q[1] <= signed'({1'b0, band_in_q.lo}) - signed'({1'b0, pow_q[2].blo});
-    end
-    if (live_q[TGate-1]) begin
-      band_upd_q <= '{
-          hi: BandW'(signed'({1'b0, pow_q[2].bhi}) + (band_diff_q[0] >>> BandShift)),
-          lo: BandW'(signed'({1'b0, pow_q[2].blo}) + (band_diff_q[1] >>> BandShift))
-      };
-    end
-  end
+  assign met.band_hi = band_met.hi;
+  assign met.band_lo = band_met.lo;
 
   // ---------------------------------------------------------------------------
   // Averages and count for the write
@@ -430,8 +346,6 @@ module tqm_agc
           pshort: short_new_q,
           plong: long_next,
           armed: armed_full ? ArmCount : pow_q[2].armed + 1'b1,
-          bhi: gate_q.freeze ? pow_q[2].bhi : band_upd_q.hi,
-          blo: gate_q.freeze ? pow_q[2].blo : band_upd_q.lo,
           freeze: gate_q.freeze
       };
     end
@@ -475,23 +389,6 @@ module tqm_agc
   assign met.power = log_q[LogHold-1];
 
   // ---------------------------------------------------------------------------
-  // Band-edge averages for the sequencer
-  // ---------------------------------------------------------------------------
-  band_t band_q[LogHold];
-
-  always_ff @(posedge clk) begin
-    if (live_q[TGate+2]) begin
-      band_q[0] <= '{hi: next_q[0].bhi, lo: next_q[0].blo};
-    end
-    for (int unsigned j = 1; j < LogHold; j++) begin
-      if (live_q[TGate+2+4*j]) band_q[j] <= band_q[j-1];
-    end
-  end
-
-  assign met.band_hi = band_q[LogHold-1].hi;
-  assign met.band_lo = band_q[LogHold-1].lo;
-
-  // ---------------------------------------------------------------------------
   // Scaling
   // ---------------------------------------------------------------------------
   localparam int unsigned ProdW = GainW + DataW + 1;
@@ -508,6 +405,7 @@ module tqm_agc
   digits_t gain_digits;
   csa_t    prod          [4];
   word_t   prod_sum      [4];
+  cplx_t   y_on;
 
   function automatic logic signed [DataW-1:0] scale_round(input word_t x);
     logic signed [ProdW-1:0] r;
@@ -527,7 +425,7 @@ module tqm_agc
   );
 
   always_ff @(posedge clk) begin
-    if (live_q[TCtx+4*3]) begin
+    if (live_q[TAgcCtx+4*3]) begin
       gain_digits_q <= gain_digits;
     end
   end
@@ -573,13 +471,15 @@ module tqm_agc
     );
   end
 
+  assign y_on = '{q: scale_round(prod_sum[3]), i: scale_round(prod_sum[2])};
+
   always_ff @(posedge clk) begin
     if (mf.valid) begin
       prod_q <= prod;
     end
     if (live_q[TMf+1]) begin
       y_mid_q <= '{q: scale_round(prod_sum[1]), i: scale_round(prod_sum[0])};
-      y_on_q  <= '{q: scale_round(prod_sum[3]), i: scale_round(prod_sum[2])};
+      y_on_q  <= y_on;
     end
     if (live_q[TAgcOut-1]) begin
       scaled_q <= '{on: y_on_q, mid: y_mid_q};
@@ -592,7 +492,7 @@ module tqm_agc
   // ---------------------------------------------------------------------------
   // Gain update
   // ---------------------------------------------------------------------------
-  localparam int unsigned StepW = GainW + ErrW + 1;
+  localparam int unsigned GainSumW = GainAccW + 2;
   // Rounding half of the ratio, less 2048 in Q4.11
   localparam word_t ErrBias = WordW'(8192) - (WordW'(2048) << 14);
 
@@ -608,8 +508,10 @@ module tqm_agc
   csa_t                       step_q;
   logic        [         4:0] step_sh_q;
   word_t                      step_round_q;
-  logic signed [   StepW-1:0] step_shift_q;
-  logic signed [     StepW:0] gain_sum;
+  word_t                      large_mask_q;
+  logic        [GainSumW-1:0] step_shift_q;
+  logic                       step_large_q;
+  logic signed [GainSumW-1:0] gain_sum;
   logic        [GainAccW-1:0] gain_new;
 
   digits_t                    recip_digits;
@@ -621,6 +523,8 @@ module tqm_agc
   word_t                      step_sum;
   digits_t                    out_i_digits;
   digits_t                    out_q_digits;
+  digits_t                    out_i_digits_q;
+  digits_t                    out_q_digits_q;
   csa_t                       out_sq_i;
   csa_t                       out_sq_q;
   csa_t                       out_pair;
@@ -680,11 +584,12 @@ module tqm_agc
       .sum     (ratio_sum)
   );
 
+  // Rounded step in carry-save form, added in the next cycle
   tqm_csa #(
       .Width(WordW),
       .Terms(3)
   ) u_step_csa (
-      .terms({step_q, step_round_q}),
+      .terms({step, step_round_q}),
       .sum  (step_pair.sum),
       .carry(step_pair.carry)
   );
@@ -692,17 +597,18 @@ module tqm_agc
   tqm_add_split #(
       .Width(WordW)
   ) u_step_add (
-      .a       (step_pair.sum),
-      .b       (step_pair.carry),
+      .a       (step_q.sum),
+      .b       (step_q.carry),
       .carry_in(1'b0),
       .sum     (step_sum)
   );
 
-  // Output squares in carry-save form, rounded in the next cycle
+  // Output squares in carry-save form, rounded in the next cycle. Their
+  // digits are recoded as the output is rounded.
   tqm_booth #(
       .Width(MulW)
   ) u_out_i_digits (
-      .value (MulW'(y_on_q.i)),
+      .value (MulW'(y_on.i)),
       .negate(1'b0),
       .digits(out_i_digits)
   );
@@ -710,7 +616,7 @@ module tqm_agc
   tqm_booth #(
       .Width(MulW)
   ) u_out_q_digits (
-      .value (MulW'(y_on_q.q)),
+      .value (MulW'(y_on.q)),
       .negate(1'b0),
       .digits(out_q_digits)
   );
@@ -721,7 +627,7 @@ module tqm_agc
       .Width (WordW)
   ) u_out_sq_i (
       .x     (MulW'(y_on_q.i)),
-      .digits(out_i_digits),
+      .digits(out_i_digits_q),
       .sum   (out_sq_i.sum),
       .carry (out_sq_i.carry)
   );
@@ -732,7 +638,7 @@ module tqm_agc
       .Width (WordW)
   ) u_out_sq_q (
       .x     (MulW'(y_on_q.q)),
-      .digits(out_q_digits),
+      .digits(out_q_digits_q),
       .sum   (out_sq_q.sum),
       .carry (out_sq_q.carry)
   );
@@ -760,17 +666,21 @@ module tqm_agc
   always_ff @(posedge clk) begin
     if (live_q[4*7]) begin
       recip_digits_q <= recip_digits;
+      step_round_q   <= WordW'(1) << (5'(desc_q[6].agc_shift) + 5'd2);
     end
-    if (live_q[TCtx+4*4]) begin
+    if (live_q[TAgcCtx+4*4]) begin
       step_digits_q <= gain_digits_q;
     end
     if (live_q[4*8]) begin
-      step_sh_q    <= 5'(desc_q[7].agc_shift) + 5'd3;
-      step_round_q <= WordW'(1) << (5'(desc_q[7].agc_shift) + 5'd2);
+      step_sh_q <= 5'(desc_q[7].agc_shift) + 5'd3;
     end
   end
 
   always_ff @(posedge clk) begin
+    if (live_q[TMf+1]) begin
+      out_i_digits_q <= out_i_digits;
+      out_q_digits_q <= out_q_digits;
+    end
     if (live_q[TAgcOut-1]) begin
       out_sq_i_q <= out_sq_i;
       out_sq_q_q <= out_sq_q;
@@ -785,21 +695,36 @@ module tqm_agc
       err_q <= (err_wide > 20'sd32767) ? 16'sh7FFF : signed'(err_wide[ErrW-1:0]);
     end
     if (live_q[TAgcOut+3]) begin
-      step_q <= step;
+      step_q       <= step_pair;
+      large_mask_q <= ~((WordW'(1) << (6'(desc_q[7].agc_shift) + 6'd27)) - 1'b1);
     end
     if (live_q[TAgcOut+4]) begin
-      step_shift_q <= StepW'($signed(step_sum) >>> step_sh_q);
+      step_shift_q <= GainSumW'($signed(step_sum) >>> step_sh_q);
+      step_large_q <= !step_sum[WordW-1] && (|(step_sum & large_mask_q));
     end
   end
 
-  assign gain_sum = signed'({{(StepW + 1 - GainAccW) {1'b0}}, gain_q[5]}) - step_shift_q;
+  // A step of 2^24 or more takes the gain to its minimum whatever its old
+  // value, so only the low bits of the step are kept for the add. Its mask
+  // test runs beside the shift. The error is never below -2048, so no step
+  // reaches -2^24.
+  tqm_add_split #(
+      .Width(GainSumW)
+  ) u_gain_add (
+      .a       (GainSumW'(gain_q[5])),
+      .b       (~step_shift_q),
+      .carry_in(1'b1),
+      .sum     (gain_sum)
+  );
 
   always_comb begin
     if (next_q[2].freeze) begin
       gain_new = gain_q[5];
-    end else if (gain_sum < signed'((StepW + 1)'(GainMin))) begin
+    end else if (step_large_q) begin
       gain_new = GainMin;
-    end else if (gain_sum > signed'((StepW + 1)'(GainMax))) begin
+    end else if (gain_sum < signed'(GainSumW'(GainMin))) begin
+      gain_new = GainMin;
+    end else if (gain_sum > signed'(GainSumW'(GainMax))) begin
       gain_new = GainMax;
     end else begin
       gain_new = gain_sum[GainAccW-1:0];
@@ -818,8 +743,8 @@ module tqm_agc
         pshort: next_q[2].pshort,
         plong: next_q[2].plong,
         armed: next_q[2].armed,
-        bhi: next_q[2].bhi,
-        blo: next_q[2].blo
+        bhi: band_wr.hi,
+        blo: band_wr.lo
     };
   end
 

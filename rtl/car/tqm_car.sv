@@ -26,7 +26,7 @@ module tqm_car
   localparam int unsigned TDelta = THold;
   localparam int unsigned TInteg = THold + 2;
   localparam int unsigned TCoarseUp = THold + 4;
-  localparam int unsigned TPhi = TEqOut - 3;
+  localparam int unsigned TPhi = TEqOut - 4;
   localparam int unsigned TStep = TCarWr - 2;
   localparam int unsigned TFdTerm = TLoad + 1;
   localparam int unsigned TSweepOut = TLoad + LSweep;
@@ -56,6 +56,7 @@ module tqm_car
   localparam int unsigned SCoarse = stage_at(TCoarse);
 
   localparam int unsigned MulW = FreqW / 2;
+  localparam int unsigned NormGainW = tqm_rcv_pkg::FdGainW;
   localparam int unsigned OffProdW = MulW + RateW;
   localparam int unsigned OffRound = 1 << (MulW - 1);
   localparam logic signed [CoarseW-1:0] MixRound = 1 << (CoarseFracW - 1);
@@ -151,6 +152,7 @@ module tqm_car
   logic signed [      FreqW-1:0] delta_q;
   logic signed [      FreqW-1:0] integ1_q;
   digits_t                       rate_digits;
+  digits_t                       rate_digits_q;
   pair_t                         mul_hi_q;
   pair_t                         mul_lo_q;
   logic signed [   OffProdW-1:0] mul_hi2_q;
@@ -168,7 +170,8 @@ module tqm_car
 
   assign hold = freeze_q || !(stage_q[SHold].mode inside {CAR_FD, CAR_DD});
 
-  // Offload products modulo 2^32, the unsigned ratio with a zero sign bit
+  // Offload products modulo 2^32, the unsigned ratio with a zero sign bit,
+  // recoded beside the shift of the integrator
   tqm_booth #(
       .Width(RateW + 1)
   ) u_rate_digits (
@@ -183,7 +186,7 @@ module tqm_car
       .Width (OffProdW)
   ) u_mul_hi (
       .x     ({delta_q[FreqW-1], delta_q[FreqW-1:MulW]}),
-      .digits(rate_digits),
+      .digits(rate_digits_q),
       .sum   (mul_hi.sum),
       .carry (mul_hi.carry)
   );
@@ -194,7 +197,7 @@ module tqm_car
       .Width (OffProdW)
   ) u_mul_lo (
       .x     ({1'b0, delta_q[MulW-1:0]}),
-      .digits(rate_digits),
+      .digits(rate_digits_q),
       .sum   (mul_lo.sum),
       .carry (mul_lo.carry)
   );
@@ -253,6 +256,7 @@ module tqm_car
     if (at_cycle(TDelta, phase_q)) begin
       if (hold || stage_q[SHold].offload_shift == ShiftW'(OffloadOff)) delta_q <= '0;
       else delta_q <= stage_q[SHold].ctx.integ >>> stage_q[SHold].offload_shift;
+      rate_digits_q <= rate_digits;
     end
 
     integ1_q <= integ1;
@@ -657,17 +661,34 @@ module tqm_car
   // ---------------------------------------------------------------------------
   // Frequency and phase-jump detectors
   // ---------------------------------------------------------------------------
-  fd_state_t   fd_state;
-  fd_state_t   fd_next_q;
-  logic        fd_valid;
-  jump_state_t jump_state;
-  jump_state_t jump_next_q;
-  logic        jump_clear;
-  logic        jump_valid;
-  logic        phase_jump;
-  logic        phase_dir;
-  logic        jump_seen_q;
-  logic        jump_dir_q;
+  fd_state_t                   fd_state;
+  // Strobe for the bound checker, the write takes the state on a fixed cycle
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        fd_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  jump_state_t                 jump_state;
+  jump_state_t                 jump_next_q;
+  logic                        jump_clear;
+  logic                        jump_valid;
+  logic                        phase_jump;
+  logic                        phase_dir;
+  logic                        jump_seen_q;
+  logic                        jump_dir_q;
+
+  // The normalization gain gets a register of its own, loaded a cycle ahead,
+  // because the bits of the stage register drive too many loads for the
+  // products that start from them.
+  logic        [NormGainW-1:0] fd_gain_q;
+  fd_state_t                   fd_state_in;
+
+  always_ff @(posedge clk) begin
+    if (at_cycle(TY - 1, phase_q)) fd_gain_q <= stage_q[SY].ctx.fd.gain;
+  end
+
+  always_comb begin
+    fd_state_in      = stage_q[SY].ctx.fd;
+    fd_state_in.gain = fd_gain_q;
+  end
 
   // fd_err and fd_lock reach the loop and the metrics as the state read at the
   // channel's next slot, so the outputs of this symbol are left open.
@@ -676,7 +697,7 @@ module tqm_car
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (y.valid),
-      .state_in (stage_q[SY].ctx.fd),
+      .state_in (fd_state_in),
       .y        (y_data),
       .qam      (stage_q[SY].qam),
       .clear    (stage_q[SY].init || stage_q[SY].mode != CAR_FD),
@@ -707,10 +728,10 @@ module tqm_car
       .phase_dir (phase_dir)
   );
 
-  // Both detectors finish after TMet, so their states and the jump report are
-  // kept for the segment write, and the metrics come from the state read.
+  // Both detectors finish after TMet, so the metrics come from the state read.
+  // The frequency detector state arrives in the cycle of the segment write and
+  // the jump detector state is kept for it.
   always_ff @(posedge clk) begin
-    if (fd_valid) fd_next_q <= fd_state;
     if (jump_valid) begin
       jump_next_q <= jump_state;
       jump_seen_q <= phase_jump;
@@ -730,7 +751,7 @@ module tqm_car
     write_ctx.slope      = slope_q;
     write_ctx.slope_avg1 = avg1_q;
     write_ctx.slope_avg2 = avg2_q;
-    write_ctx.fd         = fd_next_q;
+    write_ctx.fd         = fd_state;
     write_ctx.jump       = jump_next_q;
     write_ctx.jump_seen  = jump_seen_q;
     write_ctx.jump_dir   = jump_dir_q;
