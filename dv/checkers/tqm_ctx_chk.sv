@@ -28,10 +28,10 @@ module tqm_ctx_chk
     input logic        [            ChW-1:0]          need_ch,
     input logic        [          NeedW-1:0]          need_consumed,
     input logic signed [           BalW-1:0]          balance      [Channels],
-    // segment RAM ports, in the order TIM, AGC, EQ, CAR, SLC, SUP
-    input logic        [                5:0]          seg_rd_en,
-    input logic        [                5:0]          seg_wr_en,
-    input logic        [                5:0][ChW-1:0] seg_wr_row,
+    // segment RAM ports, in the order TIM, AGC, EQ, CAR, SLC, SUP, EQ line
+    input logic        [                6:0]          seg_rd_en,
+    input logic        [                6:0]          seg_wr_en,
+    input logic        [                6:0][ChW-1:0] seg_wr_row,
     input logic                                       coef_rd_en,
     input logic                                       coef_wr_en,
     input logic        [              ChW:0]          coef_wr_row,
@@ -42,11 +42,27 @@ module tqm_ctx_chk
 );
 
   localparam int unsigned RecLen = TLastWr + 1;
-  localparam int unsigned NumSeg = 6;
-  localparam int unsigned SegRd[NumSeg] = '{TTimRd, TAgcRd, TEqRd, TCarRd, TSlcRd, TSupRd};
-  localparam int unsigned SegWr[NumSeg] = '{TTimWr, TAgcWr, TEqWr, TCarWr, TSlcWr, TSupWr};
+  localparam int unsigned NumSeg = 7;
+  localparam int unsigned SegRd[NumSeg] = '{
+      TTimRd,
+      TAgcRd,
+      TEqRd,
+      TCarRd,
+      TSlcRd,
+      TSupRd,
+      TEqLineRd
+  };
+  localparam int unsigned SegWr[NumSeg] = '{
+      TTimWr,
+      TAgcWr,
+      TEqWr,
+      TCarWr,
+      TSlcWr,
+      TSupWr,
+      TEqLineWr
+  };
   // CAR fills macros because its row holds the detector states
-  localparam bit SegRam[NumSeg] = '{1'b1, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0};
+  localparam bit SegRam[NumSeg] = '{1'b1, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1};
 
   // ---------------------------------------------------------------------------
   // Static timeline rules
@@ -275,6 +291,7 @@ bind tqm_ctx tqm_ctx_chk #(
     .need_consumed(u_in.need_consumed),
     .balance(u_in.balance_q),
     .seg_rd_en({
+      u_store.u_eq_line.u_ram.rd_en,
       u_store.u_sup.u_ram.rd_en,
       u_store.u_slc.u_ram.rd_en,
       u_store.u_car.u_ram.rd_en,
@@ -283,6 +300,7 @@ bind tqm_ctx tqm_ctx_chk #(
       u_store.u_tim.u_ram.rd_en
     }),
     .seg_wr_en({
+      u_store.u_eq_line.u_ram.wr_en,
       u_store.u_sup.u_ram.wr_en,
       u_store.u_slc.u_ram.wr_en,
       u_store.u_car.u_ram.wr_en,
@@ -291,6 +309,7 @@ bind tqm_ctx tqm_ctx_chk #(
       u_store.u_tim.u_ram.wr_en
     }),
     .seg_wr_row({
+      u_store.u_eq_line.u_ram.wr_addr,
       u_store.u_sup.u_ram.wr_addr,
       u_store.u_slc.u_ram.wr_addr,
       u_store.u_car.u_ram.wr_addr,

@@ -11,8 +11,10 @@ module tqm_eq_chk
     input logic  [ LastLive:0]      live,
     input logic                     slot_valid,
     input logic                     eq_rd_valid,
+    input logic                     eq_line_rd_valid,
     input logic                     coef_rd_valid,
     input logic                     eq_wr_valid,
+    input logic                     eq_line_wr_valid,
     input logic                     coef_wr_valid,
     input logic                     pair_valid,
     input logic                     gate_valid,
@@ -39,6 +41,8 @@ module tqm_eq_chk
   // ---------------------------------------------------------------------------
   a_eq_rd :
   assert property (live[TEqRd+1] |-> eq_rd_valid);
+  a_eq_line_rd :
+  assert property (live[TEqLineRd+1] |-> eq_line_rd_valid);
   a_coef_rd :
   assert property (live[TCoefRd+1] |-> coef_rd_valid);
   a_gate :
@@ -51,6 +55,8 @@ module tqm_eq_chk
   assert property (live[TErr] |-> err_valid);
   a_eq_wr :
   assert property (eq_wr_valid == live[TEqWr]);
+  a_eq_line_wr :
+  assert property (eq_line_wr_valid == live[TEqLineWr]);
   a_coef_wr :
   assert property (coef_wr_valid == live[TCoefWr]);
   a_eqout :
@@ -69,20 +75,22 @@ module tqm_eq_chk
 endmodule
 
 bind tqm_eq tqm_eq_chk u_eq_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .live         (live),
-    .slot_valid   (slot.valid),
-    .eq_rd_valid  (seg_eq.rd_valid),
-    .coef_rd_valid(seg_coef.rd_valid),
-    .eq_wr_valid  (seg_eq.wr_valid),
-    .coef_wr_valid(seg_coef.wr_valid),
-    .pair_valid   (scaled.valid),
-    .gate_valid   (gate.valid),
-    .slc_valid    (slc.valid),
-    .err_valid    (err.valid),
-    .eqout_valid  (eqout.valid),
-    .eqout_ffe    (eqout.ffe),
-    .eqout_dfe    (eqout.dfe),
-    .lane_claims  (u_lanes.claims)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .live            (live),
+    .slot_valid      (slot.valid),
+    .eq_rd_valid     (seg_eq.rd_valid),
+    .eq_line_rd_valid(seg_eq_line.rd_valid),
+    .coef_rd_valid   (seg_coef.rd_valid),
+    .eq_wr_valid     (seg_eq.wr_valid),
+    .eq_line_wr_valid(seg_eq_line.wr_valid),
+    .coef_wr_valid   (seg_coef.wr_valid),
+    .pair_valid      (scaled.valid),
+    .gate_valid      (gate.valid),
+    .slc_valid       (slc.valid),
+    .err_valid       (err.valid),
+    .eqout_valid     (eqout.valid),
+    .eqout_ffe       (eqout.ffe),
+    .eqout_dfe       (eqout.dfe),
+    .lane_claims     (u_lanes.claims)
 );

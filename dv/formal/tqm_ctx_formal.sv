@@ -8,7 +8,7 @@ module tqm_ctx_formal
   import tqm_pkg::*;
 #(
     parameter  int unsigned Channels = 2,
-    localparam int unsigned NumSeg   = 7,
+    localparam int unsigned NumSeg   = 8,
     localparam int unsigned SegW     = 2
 ) (
     input logic                          clk,
@@ -50,9 +50,28 @@ module tqm_ctx_formal
   localparam int unsigned SegCar = 4;
   localparam int unsigned SegSlc = 5;
   localparam int unsigned SegSup = 6;
+  localparam int unsigned SegEqLine = 7;
 
-  localparam int unsigned SegRd[NumSeg] = '{TTimRd, TAgcRd, TEqRd, TCoefRd, TCarRd, TSlcRd, TSupRd};
-  localparam int unsigned SegWr[NumSeg] = '{TTimWr, TAgcWr, TEqWr, TCoefWr, TCarWr, TSlcWr, TSupWr};
+  localparam int unsigned SegRd[NumSeg] = '{
+      TTimRd,
+      TAgcRd,
+      TEqRd,
+      TCoefRd,
+      TCarRd,
+      TSlcRd,
+      TSupRd,
+      TEqLineRd
+  };
+  localparam int unsigned SegWr[NumSeg] = '{
+      TTimWr,
+      TAgcWr,
+      TEqWr,
+      TCoefWr,
+      TCarWr,
+      TSlcWr,
+      TSupWr,
+      TEqLineWr
+  };
 
   // ---------------------------------------------------------------------------
   // Unit under proof
@@ -70,6 +89,7 @@ module tqm_ctx_formal
   tqm_seg_if #(.Width(SegW)) seg_car ();
   tqm_seg_if #(.Width(SegW)) seg_slc ();
   tqm_seg_if #(.Width(SegW)) seg_sup ();
+  tqm_seg_if #(.Width(SegW)) seg_eq_line ();
 
   logic s_ready;
   logic m_valid;
@@ -99,6 +119,7 @@ module tqm_ctx_formal
   assign seg_car.wr_valid = seg_wr_valid[SegCar];
   assign seg_slc.wr_valid = seg_wr_valid[SegSlc];
   assign seg_sup.wr_valid = seg_wr_valid[SegSup];
+  assign seg_eq_line.wr_valid = seg_wr_valid[SegEqLine];
   assign seg_tim.wr_data = seg_wr_data[SegTim];
   assign seg_agc.wr_data = seg_wr_data[SegAgc];
   assign seg_eq.wr_data = seg_wr_data[SegEq];
@@ -106,11 +127,13 @@ module tqm_ctx_formal
   assign seg_car.wr_data = seg_wr_data[SegCar];
   assign seg_slc.wr_data = seg_wr_data[SegSlc];
   assign seg_sup.wr_data = seg_wr_data[SegSup];
+  assign seg_eq_line.wr_data = seg_wr_data[SegEqLine];
 
   logic [NumSeg-1:0] seg_rd_valid;
   logic [NumSeg-1:0][SegW-1:0] seg_rd_data;
 
   assign seg_rd_valid = {
+    seg_eq_line.rd_valid,
     seg_sup.rd_valid,
     seg_slc.rd_valid,
     seg_car.rd_valid,
@@ -120,6 +143,7 @@ module tqm_ctx_formal
     seg_tim.rd_valid
   };
   assign seg_rd_data = {
+    seg_eq_line.rd_data,
     seg_sup.rd_data,
     seg_slc.rd_data,
     seg_car.rd_data,
@@ -133,34 +157,36 @@ module tqm_ctx_formal
       .TimW    (SegW),
       .AgcW    (SegW),
       .EqW     (SegW),
+      .EqLineW (SegW),
       .CoefRowW(SegW),
       .CarW    (SegW),
       .SlcW    (SegW),
       .SupW    (SegW),
       .Channels(Channels)
   ) u_dut (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .s_valid (s_valid),
-      .s_ready (s_ready),
-      .s_data  (s_data),
-      .s_id    (s_id),
-      .m_valid (m_valid),
-      .m_ready (m_ready),
-      .m_data  (m_data),
-      .csr     (csr),
-      .mode    (mode),
-      .slot    (slot),
-      .win     (win),
-      .need    (need),
-      .beat    (beat),
-      .seg_tim (seg_tim),
-      .seg_agc (seg_agc),
-      .seg_eq  (seg_eq),
-      .seg_coef(seg_coef),
-      .seg_car (seg_car),
-      .seg_slc (seg_slc),
-      .seg_sup (seg_sup)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_valid    (s_valid),
+      .s_ready    (s_ready),
+      .s_data     (s_data),
+      .s_id       (s_id),
+      .m_valid    (m_valid),
+      .m_ready    (m_ready),
+      .m_data     (m_data),
+      .csr        (csr),
+      .mode       (mode),
+      .slot       (slot),
+      .win        (win),
+      .need       (need),
+      .beat       (beat),
+      .seg_tim    (seg_tim),
+      .seg_agc    (seg_agc),
+      .seg_eq     (seg_eq),
+      .seg_eq_line(seg_eq_line),
+      .seg_coef   (seg_coef),
+      .seg_car    (seg_car),
+      .seg_slc    (seg_slc),
+      .seg_sup    (seg_sup)
   );
 
   // ---------------------------------------------------------------------------

@@ -9,6 +9,7 @@ module tqm_ctx_store
     parameter int unsigned TimW     = 8,
     parameter int unsigned AgcW     = 8,
     parameter int unsigned EqW      = 8,
+    parameter int unsigned EqLineW  = 8,
     parameter int unsigned CoefRowW = 8,
     parameter int unsigned CarW     = 8,
     parameter int unsigned SlcW     = 8,
@@ -24,6 +25,7 @@ module tqm_ctx_store
            tqm_seg_if.store                seg_tim,
            tqm_seg_if.store                seg_agc,
            tqm_seg_if.store                seg_eq,
+           tqm_seg_if.store                seg_eq_line,
            tqm_seg_if.store                seg_coef,
            tqm_seg_if.store                seg_car,
            tqm_seg_if.store                seg_slc,
@@ -89,6 +91,19 @@ module tqm_ctx_store
       .phase(phase),
       .hist (hist),
       .seg  (seg_eq)
+  );
+
+  tqm_ctx_seg #(
+      .Width   (EqLineW),
+      .Channels(Channels),
+      .RdOff   (TEqLineRd),
+      .WrOff   (TEqLineWr)
+  ) u_eq_line (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .phase(phase),
+      .hist (hist),
+      .seg  (seg_eq_line)
   );
 
   tqm_ctx_seg #(

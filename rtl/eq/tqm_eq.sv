@@ -10,6 +10,7 @@ module tqm_eq
     input logic            rst_n,
           tqm_slot_if.dst  slot,
           tqm_seg_if.unit  seg_eq,
+          tqm_seg_if.unit  seg_eq_line,
           tqm_seg_if.unit  seg_coef,
           tqm_pair_if.dst  scaled,
           tqm_gate_if.dst  gate,
@@ -27,18 +28,19 @@ module tqm_eq
     return (cycle - 1) / SlotCycles;
   endfunction
 
-  // The write-back record is loaded at cycles 27, 31, ..., 47 and completed
-  // at 50.
+  // The write-back record is loaded at cycles 27, 31, ..., 47 and written
+  // at 51.
   localparam int unsigned TCarry0 = TStepFfe;
   localparam int unsigned NumCarry = 6;
 
   // Slot fields seen at each stage
   localparam int unsigned DescRd = desc_at(TEqRd + 1);
+  localparam int unsigned DescLineRd = desc_at(TEqLineRd + 1);
   localparam int unsigned DescEnergyLo = desc_at(TEnergyLo - 1);
   localparam int unsigned DescEnergyHi = desc_at(TEnergyHi - 1);
   localparam int unsigned DescEnergy = desc_at(TCarry0 + 2 * SlotCycles);
   localparam int unsigned DescStore = desc_at(TCarry0 + 5 * SlotCycles);
-  localparam int unsigned DescWr = desc_at(TEqWr - 1);
+  localparam int unsigned DescWr = desc_at(TEqWr);
   localparam int unsigned DescDOut = desc_at(TDOut);
   localparam int unsigned DescCma = desc_at(TZOut + 2);
 
@@ -111,7 +113,10 @@ module tqm_eq
   end
 
   // A restore slot reads the saved row, so the pending update is dropped
-  eq_ctx_t ctx_in;
+  eq_ctx_t                ctx_in;
+  eq_line_t               line_in;
+  dec_t     [DfeTaps-2:0] dline_rd;
+  cplx_t    [FfeTaps-1:0] xline_rd;
 
   always_comb begin
     ctx_in = eq_ctx_t'(seg_eq.rd_data);
@@ -119,10 +124,17 @@ module tqm_eq
     if (desc[DescRd].init) ctx_in = '0;
   end
 
+  assign line_in = desc[DescLineRd].init ? '0 : eq_line_t'(seg_eq_line.rd_data);
+
   assign coef_in = desc[DescRd].init ? coef_reset : coef_row_t'(seg_coef.rd_data);
 
   always_ff @(posedge clk) begin
     if (live[TEqRd+1]) ctx_rd <= ctx_in;
+    // The oldest decision has no use after the DFE update products
+    if (live[TEqLineRd+1]) begin
+      dline_rd <= line_in.dline[DfeTaps-2:0];
+      xline_rd <= line_in.xline;
+    end
     // The step shifts follow the fine bit of the symbol whose error is applied
     if (live[TEqRd+2]) begin
       shift_ffe_q <= step_shift(
@@ -146,49 +158,65 @@ module tqm_eq
   assign apply_ffe = ctx_rd.upd_en && (ctx_rd.upd_mode == EQ_LMS || ctx_rd.upd_mode == EQ_CMA);
 
   // ---------------------------------------------------------------------------
-  // Write-back record and lines
+  // Lines
   // ---------------------------------------------------------------------------
-  eq_carry_t               carry      [NumCarry];
-  eq_carry_t               carry_in;
-  pair_t                   pair_q;
-  cplx_t     [FfeTaps-1:0] xline_new;
-  coef_row_t               coef_new;
-  logic                    coef_sat;
-  logic      [   MetW-1:0] energy;
-  cplx_t                   cma_err;
-  logic      [   MetW-1:0] cma_cost;
-  dec_t                    dec_q;
-  logic      [     MetW:0] energy_sum;
+  // The two oldest samples leave the line once the FFE update products have
+  // taken them. The line segment is written as soon as the new pair is in.
+  dec_t     [DfeTaps-1:0] dline_q;
+  cplx_t    [FfeTaps-3:0] xline_q;
+  pair_t                  pair_q;
+  eq_line_t               line_new;
+
+  always_ff @(posedge clk) begin
+    if (live[TCarry0]) begin
+      dline_q[0]           <= ctx_rd.dec_new;
+      dline_q[DfeTaps-1:1] <= dline_rd;
+      xline_q              <= xline_rd[FfeTaps-3:0];
+    end
+    if (live[TAgcOut]) pair_q <= scaled.pair;
+  end
+
+  always_comb begin
+    line_new.dline              = dline_q;
+    line_new.xline[0]           = pair_q.on;
+    line_new.xline[1]           = pair_q.mid;
+    line_new.xline[FfeTaps-1:2] = xline_q;
+  end
+
+  assign seg_eq_line.wr_valid = live[TEqLineWr];
+  assign seg_eq_line.wr_data  = line_new;
+
+  // ---------------------------------------------------------------------------
+  // Write-back record
+  // ---------------------------------------------------------------------------
+  eq_carry_t            carry      [NumCarry];
+  eq_carry_t            carry_in;
+  coef_row_t            coef_new;
+  logic                 coef_sat;
+  logic      [MetW-1:0] energy;
+  cplx_t                cma_err;
+  logic      [MetW-1:0] cma_cost;
+  dec_t                 dec_q;
+  logic      [  MetW:0] energy_sum;
 
   always_comb begin
     carry_in                 = '0;
     carry_in.ctx.energy_last = ctx_rd.energy_last;
     carry_in.ctx.energy_part = ctx_rd.energy_part;
     carry_in.ctx.cost        = ctx_rd.cost;
-    carry_in.ctx.dline[0]    = ctx_rd.dec_new;
-    for (int tap = 1; tap < DfeTaps; tap++) carry_in.ctx.dline[tap] = ctx_rd.dline[tap-1];
-    for (int tap = 2; tap < FfeTaps; tap++) carry_in.ctx.xline[tap] = ctx_rd.xline[tap-2];
-    carry_in.frozen = freeze_q;
+    carry_in.frozen          = freeze_q;
   end
 
   assign energy_sum = (MetW + 1)'(carry[1].ctx.energy_part) + (MetW + 1)'(energy);
 
-  always_comb begin
-    xline_new    = carry[0].ctx.xline;
-    xline_new[0] = pair_q.on;
-    xline_new[1] = pair_q.mid;
-  end
-
   always_ff @(posedge clk) begin
-    if (live[TAgcOut]) pair_q <= scaled.pair;
     if (live[TSlc]) dec_q <= slc.res.dec;
 
     if (live[TCarry0]) carry[0] <= carry_in;
 
     if (live[TCarry0+SlotCycles]) begin
-      carry[1]           <= carry[0];
-      carry[1].ctx.xline <= xline_new;
-      carry[1].coef_sat  <= coef_sat;
+      carry[1]          <= carry[0];
+      carry[1].coef_sat <= coef_sat;
     end
 
     if (live[TCarry0+2*SlotCycles]) begin
@@ -214,6 +242,8 @@ module tqm_eq
   // ---------------------------------------------------------------------------
   // Context write
   // ---------------------------------------------------------------------------
+  // The write data is left unregistered, because the store holds every write
+  // to its flop arrays in a register before the row is written.
   cplx_t   err_ffe_q;
   cplx_t   err_dfe_q;
   eq_ctx_t ctx_wr;
@@ -223,16 +253,17 @@ module tqm_eq
       err_ffe_q <= err.ffe;
       err_dfe_q <= err.dfe;
     end
-    if (live[TEqWr-1]) begin
-      ctx_wr          <= carry[5].ctx;
-      ctx_wr.upd_mode <= desc[DescWr].eq_mode;
-      ctx_wr.upd_dfe  <= desc[DescWr].dfe_on;
-      ctx_wr.upd_fine <= desc[DescWr].fine;
-      ctx_wr.upd_en   <= !carry[5].frozen;
-      if (desc[DescWr].eq_mode == EQ_LMS) begin
-        ctx_wr.err_ffe <= err_ffe_q;
-        ctx_wr.err_dfe <= err_dfe_q;
-      end
+  end
+
+  always_comb begin
+    ctx_wr          = carry[5].ctx;
+    ctx_wr.upd_mode = desc[DescWr].eq_mode;
+    ctx_wr.upd_dfe  = desc[DescWr].dfe_on;
+    ctx_wr.upd_fine = desc[DescWr].fine;
+    ctx_wr.upd_en   = !carry[5].frozen;
+    if (desc[DescWr].eq_mode == EQ_LMS) begin
+      ctx_wr.err_ffe = err_ffe_q;
+      ctx_wr.err_dfe = err_dfe_q;
     end
   end
 
@@ -259,16 +290,16 @@ module tqm_eq
       .flt_dfe_valid  (live[TFltDfe-1]),
       .flt_ffe_valid  (live[TFltFfe-1]),
       .err_dfe        (ctx_in.err_dfe),
-      .dline_old      (ctx_in.dline),
+      .dline_old      (line_in.dline),
       .err_ffe        (ctx_rd.err_ffe),
-      .xline_old      (ctx_rd.xline),
+      .xline_old      (xline_rd),
       .energy_lo_odd  (desc[DescEnergyLo].seq_odd),
       .energy_hi_odd  (desc[DescEnergyHi].seq_odd),
       .energy_lo_coef (coef_in),
       .energy_hi_coef (coef_rd.dfe[DfeTaps-1:2*EnergyLanes]),
       .coef_new       (coef_new),
-      .dline_new      (carry[0].ctx.dline),
-      .xline_new      (xline_new),
+      .dline_new      (line_new.dline),
+      .xline_new      (line_new.xline),
       .res            (lane_res)
   );
 

@@ -69,24 +69,32 @@ package tqm_eq_pkg;
   localparam int unsigned CoefRowW = $bits(coef_row_t);
 
   // ---------------------------------------------------------------------------
-  // EQ segment
+  // EQ segment, written after the errors
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [MetW-1:0]     energy_last;
-    logic [MetW-1:0]     energy_part;
-    logic [MetW-1:0]     cost;
-    cplx_t               err_dfe;
-    cplx_t               err_ffe;
-    logic                upd_fine;
-    logic                upd_dfe;
-    logic                upd_en;
-    eq_mode_e            upd_mode;
-    dec_t                dec_new;
-    dec_t [DfeTaps-1:0]  dline;
-    cplx_t [FfeTaps-1:0] xline;
+    logic [MetW-1:0] energy_last;
+    logic [MetW-1:0] energy_part;
+    logic [MetW-1:0] cost;
+    cplx_t           err_dfe;
+    cplx_t           err_ffe;
+    logic            upd_fine;
+    logic            upd_dfe;
+    logic            upd_en;
+    eq_mode_e        upd_mode;
+    dec_t            dec_new;
   } eq_ctx_t;
 
   localparam int unsigned EqCtxW = $bits(eq_ctx_t);
+
+  // ---------------------------------------------------------------------------
+  // EQ line segment, written after the new samples
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    dec_t [DfeTaps-1:0]  dline;
+    cplx_t [FfeTaps-1:0] xline;
+  } eq_line_t;
+
+  localparam int unsigned EqLineW = $bits(eq_line_t);
 
   // ---------------------------------------------------------------------------
   // Slot fields carried through the pipeline

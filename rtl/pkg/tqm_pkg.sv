@@ -55,8 +55,10 @@ package tqm_pkg;
   localparam int unsigned TTimRd     = 0;   // TIM read address, phase 0
   localparam int unsigned TCarRd     = 1;   // CAR read address (flops)
   localparam int unsigned TAgcRd     = 12;  // AGC read address (flops)
-  localparam int unsigned TEqRd      = 22;  // EQ read address, phase 2
+  localparam int unsigned TEqRd      = 22;  // EQ read address (flops)
+  localparam int unsigned TEqLineRd  = 22;  // EQ line read address, phase 2
   localparam int unsigned TCoefRd    = 23;  // COEF read address, phase 3
+  localparam int unsigned TEqLineWr  = 31;  // EQ line write, phase 3
   localparam int unsigned TCoefWr    = 32;  // COEF live row write, phase 0
   localparam int unsigned TCoefSave  = 33;  // COEF saved row write, phase 1
   localparam int unsigned TAgcWr     = 34;  // AGC write
@@ -64,7 +66,7 @@ package tqm_pkg;
   localparam int unsigned TTimWr     = 38;  // TIM write, phase 2
   localparam int unsigned TSupRd     = 40;  // SUP read address (flops)
   localparam int unsigned TSlcWr     = 50;  // SLC write
-  localparam int unsigned TEqWr      = 51;  // EQ write, phase 3
+  localparam int unsigned TEqWr      = 51;  // EQ write
   localparam int unsigned TCarWr     = 52;  // CAR write
   localparam int unsigned TSupWr     = 54;  // SUP write and next modes
   localparam int unsigned TLastWr    = 54;

@@ -69,6 +69,7 @@ module tqm_top
   tqm_seg_if #(.Width(tqm_tim_pkg::TimCtxW)) seg_tim ();
   tqm_seg_if #(.Width(tqm_agc_pkg::AgcCtxW)) seg_agc ();
   tqm_seg_if #(.Width(tqm_eq_pkg::EqCtxW))   seg_eq ();
+  tqm_seg_if #(.Width(tqm_eq_pkg::EqLineW))  seg_eq_line ();
   tqm_seg_if #(.Width(tqm_eq_pkg::CoefRowW)) seg_coef ();
   tqm_seg_if #(.Width(tqm_car_pkg::CarCtxW)) seg_car ();
   tqm_seg_if #(.Width(tqm_slc_pkg::SlcCtxW)) seg_slc ();
@@ -128,33 +129,35 @@ module tqm_top
       .TimW    (tqm_tim_pkg::TimCtxW),
       .AgcW    (tqm_agc_pkg::AgcCtxW),
       .EqW     (tqm_eq_pkg::EqCtxW),
+      .EqLineW (tqm_eq_pkg::EqLineW),
       .CoefRowW(tqm_eq_pkg::CoefRowW),
       .CarW    (tqm_car_pkg::CarCtxW),
       .SlcW    (tqm_slc_pkg::SlcCtxW),
       .SupW    (tqm_sup_pkg::SupCtxW)
   ) u_ctx (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .s_valid (s_axis_tvalid),
-      .s_ready (s_axis_tready),
-      .s_data  (s_axis_tdata),
-      .s_id    (s_axis_tid),
-      .m_valid (m_axis_tvalid),
-      .m_ready (m_axis_tready),
-      .m_data  (m_axis_tdata),
-      .csr     (csr_link.ctx),
-      .mode    (mode_link.ctx),
-      .slot    (slot_link.src),
-      .win     (win_link.buffer),
-      .need    (need_link.dst),
-      .beat    (beat_link.dst),
-      .seg_tim (seg_tim.store),
-      .seg_agc (seg_agc.store),
-      .seg_eq  (seg_eq.store),
-      .seg_coef(seg_coef.store),
-      .seg_car (seg_car.store),
-      .seg_slc (seg_slc.store),
-      .seg_sup (seg_sup.store)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_valid    (s_axis_tvalid),
+      .s_ready    (s_axis_tready),
+      .s_data     (s_axis_tdata),
+      .s_id       (s_axis_tid),
+      .m_valid    (m_axis_tvalid),
+      .m_ready    (m_axis_tready),
+      .m_data     (m_axis_tdata),
+      .csr        (csr_link.ctx),
+      .mode       (mode_link.ctx),
+      .slot       (slot_link.src),
+      .win        (win_link.buffer),
+      .need       (need_link.dst),
+      .beat       (beat_link.dst),
+      .seg_tim    (seg_tim.store),
+      .seg_agc    (seg_agc.store),
+      .seg_eq     (seg_eq.store),
+      .seg_eq_line(seg_eq_line.store),
+      .seg_coef   (seg_coef.store),
+      .seg_car    (seg_car.store),
+      .seg_slc    (seg_slc.store),
+      .seg_sup    (seg_sup.store)
   );
 
   // ---------------------------------------------------------------------------
@@ -205,17 +208,18 @@ module tqm_top
   // Equalizer
   // ---------------------------------------------------------------------------
   tqm_eq u_eq (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .slot    (slot_link.dst),
-      .seg_eq  (seg_eq.unit),
-      .seg_coef(seg_coef.unit),
-      .scaled  (scaled_link.dst),
-      .gate    (gate_link.dst),
-      .slc     (slc_link.dst),
-      .err     (err_link.dst),
-      .eqout   (eqout_link.src),
-      .met     (met_link.eq)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .slot       (slot_link.dst),
+      .seg_eq     (seg_eq.unit),
+      .seg_eq_line(seg_eq_line.unit),
+      .seg_coef   (seg_coef.unit),
+      .scaled     (scaled_link.dst),
+      .gate       (gate_link.dst),
+      .slc        (slc_link.dst),
+      .err        (err_link.dst),
+      .eqout      (eqout_link.src),
+      .met        (met_link.eq)
   );
 
   // ---------------------------------------------------------------------------

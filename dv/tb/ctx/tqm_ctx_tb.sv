@@ -9,7 +9,7 @@ module tqm_ctx_tb;
   // Build
   // ---------------------------------------------------------------------------
   localparam int unsigned Channels = NumCh;
-  localparam int unsigned NumSeg = 7;
+  localparam int unsigned NumSeg = 8;
   localparam int unsigned MaxSegW = 520;
   localparam int unsigned Cycles = 24000;
 
@@ -20,8 +20,10 @@ module tqm_ctx_tb;
   localparam int unsigned SegCar = 4;
   localparam int unsigned SegSlc = 5;
   localparam int unsigned SegSup = 6;
+  localparam int unsigned SegEqLine = 7;
 
-  // TIM and COEF exceed the flop limit, so they run on the macro models
+  // TIM, EQ line and COEF exceed the flop limit, so they run on the macro
+  // models
   localparam int unsigned TimW = 300;
   localparam int unsigned AgcW = 20;
   localparam int unsigned EqW = 40;
@@ -29,10 +31,38 @@ module tqm_ctx_tb;
   localparam int unsigned CarW = 32;
   localparam int unsigned SlcW = 16;
   localparam int unsigned SupW = 24;
+  localparam int unsigned EqLineW = 280;
 
-  localparam int unsigned SegWidth[NumSeg] = '{TimW, AgcW, EqW, CoefRowW, CarW, SlcW, SupW};
-  localparam int unsigned SegRd[NumSeg] = '{TTimRd, TAgcRd, TEqRd, TCoefRd, TCarRd, TSlcRd, TSupRd};
-  localparam int unsigned SegWr[NumSeg] = '{TTimWr, TAgcWr, TEqWr, TCoefWr, TCarWr, TSlcWr, TSupWr};
+  localparam int unsigned SegWidth[NumSeg] = '{
+      TimW,
+      AgcW,
+      EqW,
+      CoefRowW,
+      CarW,
+      SlcW,
+      SupW,
+      EqLineW
+  };
+  localparam int unsigned SegRd[NumSeg] = '{
+      TTimRd,
+      TAgcRd,
+      TEqRd,
+      TCoefRd,
+      TCarRd,
+      TSlcRd,
+      TSupRd,
+      TEqLineRd
+  };
+  localparam int unsigned SegWr[NumSeg] = '{
+      TTimWr,
+      TAgcWr,
+      TEqWr,
+      TCoefWr,
+      TCarWr,
+      TSlcWr,
+      TSupWr,
+      TEqLineWr
+  };
 
   typedef logic [MaxSegW-1:0] seg_word_t;
 
@@ -60,39 +90,42 @@ module tqm_ctx_tb;
   tqm_seg_if #(.Width(CarW)) seg_car ();
   tqm_seg_if #(.Width(SlcW)) seg_slc ();
   tqm_seg_if #(.Width(SupW)) seg_sup ();
+  tqm_seg_if #(.Width(EqLineW)) seg_eq_line ();
 
   tqm_ctx #(
       .TimW    (TimW),
       .AgcW    (AgcW),
       .EqW     (EqW),
+      .EqLineW (EqLineW),
       .CoefRowW(CoefRowW),
       .CarW    (CarW),
       .SlcW    (SlcW),
       .SupW    (SupW),
       .Channels(Channels)
   ) u_dut (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .s_valid (s_valid),
-      .s_ready (s_ready),
-      .s_data  (s_data),
-      .s_id    (s_id),
-      .m_valid (m_valid),
-      .m_ready (m_ready),
-      .m_data  (m_data),
-      .csr     (csr),
-      .mode    (mode),
-      .slot    (slot),
-      .win     (win),
-      .need    (need),
-      .beat    (beat),
-      .seg_tim (seg_tim),
-      .seg_agc (seg_agc),
-      .seg_eq  (seg_eq),
-      .seg_coef(seg_coef),
-      .seg_car (seg_car),
-      .seg_slc (seg_slc),
-      .seg_sup (seg_sup)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_valid    (s_valid),
+      .s_ready    (s_ready),
+      .s_data     (s_data),
+      .s_id       (s_id),
+      .m_valid    (m_valid),
+      .m_ready    (m_ready),
+      .m_data     (m_data),
+      .csr        (csr),
+      .mode       (mode),
+      .slot       (slot),
+      .win        (win),
+      .need       (need),
+      .beat       (beat),
+      .seg_tim    (seg_tim),
+      .seg_agc    (seg_agc),
+      .seg_eq     (seg_eq),
+      .seg_eq_line(seg_eq_line),
+      .seg_coef   (seg_coef),
+      .seg_car    (seg_car),
+      .seg_slc    (seg_slc),
+      .seg_sup    (seg_sup)
   );
 
   initial clk = 1'b0;
@@ -114,6 +147,7 @@ module tqm_ctx_tb;
     seg_rd_valid[SegCar] = seg_car.rd_valid;
     seg_rd_valid[SegSlc] = seg_slc.rd_valid;
     seg_rd_valid[SegSup] = seg_sup.rd_valid;
+    seg_rd_valid[SegEqLine] = seg_eq_line.rd_valid;
     seg_rd_data[SegTim] = MaxSegW'(seg_tim.rd_data);
     seg_rd_data[SegAgc] = MaxSegW'(seg_agc.rd_data);
     seg_rd_data[SegEq] = MaxSegW'(seg_eq.rd_data);
@@ -121,6 +155,7 @@ module tqm_ctx_tb;
     seg_rd_data[SegCar] = MaxSegW'(seg_car.rd_data);
     seg_rd_data[SegSlc] = MaxSegW'(seg_slc.rd_data);
     seg_rd_data[SegSup] = MaxSegW'(seg_sup.rd_data);
+    seg_rd_data[SegEqLine] = MaxSegW'(seg_eq_line.rd_data);
   end
 
   assign seg_tim.wr_valid = seg_wr_valid[SegTim];
@@ -130,6 +165,7 @@ module tqm_ctx_tb;
   assign seg_car.wr_valid = seg_wr_valid[SegCar];
   assign seg_slc.wr_valid = seg_wr_valid[SegSlc];
   assign seg_sup.wr_valid = seg_wr_valid[SegSup];
+  assign seg_eq_line.wr_valid = seg_wr_valid[SegEqLine];
   assign seg_tim.wr_data = TimW'(seg_wr_data[SegTim]);
   assign seg_agc.wr_data = AgcW'(seg_wr_data[SegAgc]);
   assign seg_eq.wr_data = EqW'(seg_wr_data[SegEq]);
@@ -137,6 +173,7 @@ module tqm_ctx_tb;
   assign seg_car.wr_data = CarW'(seg_wr_data[SegCar]);
   assign seg_slc.wr_data = SlcW'(seg_wr_data[SegSlc]);
   assign seg_sup.wr_data = SupW'(seg_wr_data[SegSup]);
+  assign seg_eq_line.wr_data = EqLineW'(seg_wr_data[SegEqLine]);
 
   // ---------------------------------------------------------------------------
   // Reference state

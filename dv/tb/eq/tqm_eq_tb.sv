@@ -20,6 +20,7 @@ module tqm_eq_tb;
 
   tqm_slot_if slot ();
   tqm_seg_if #(.Width(EqCtxW)) seg_eq ();
+  tqm_seg_if #(.Width(EqLineW)) seg_eq_line ();
   tqm_seg_if #(.Width(CoefRowW)) seg_coef ();
   tqm_pair_if scaled ();
   tqm_gate_if gate ();
@@ -29,17 +30,18 @@ module tqm_eq_tb;
   tqm_met_if met ();
 
   tqm_eq dut (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .slot    (slot.dst),
-      .seg_eq  (seg_eq.unit),
-      .seg_coef(seg_coef.unit),
-      .scaled  (scaled.dst),
-      .gate    (gate.dst),
-      .slc     (slc.dst),
-      .err     (err.dst),
-      .eqout   (eqout.src),
-      .met     (met.eq)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .slot       (slot.dst),
+      .seg_eq     (seg_eq.unit),
+      .seg_eq_line(seg_eq_line.unit),
+      .seg_coef   (seg_coef.unit),
+      .scaled     (scaled.dst),
+      .gate       (gate.dst),
+      .slc        (slc.dst),
+      .err        (err.dst),
+      .eqout      (eqout.src),
+      .met        (met.eq)
   );
 
   // ===========================================================================
@@ -112,8 +114,8 @@ module tqm_eq_tb;
   logic [15:0] ref_seq[NumCh];
 
   // Packing into the segment layout of the chapter
-  function automatic eq_ctx_t pack_ctx(ref_ctx_t r);
-    eq_ctx_t p;
+  function automatic eq_line_t pack_line(ref_ctx_t r);
+    eq_line_t p;
     for (int k = 0; k < FfeTaps; k++) begin
       p.xline[k].i = DataW'(r.xi[k]);
       p.xline[k].q = DataW'(r.xq[k]);
@@ -122,6 +124,11 @@ module tqm_eq_tb;
       p.dline[k].i = DecW'(r.ai[k]);
       p.dline[k].q = DecW'(r.aq[k]);
     end
+    return p;
+  endfunction
+
+  function automatic eq_ctx_t pack_ctx(ref_ctx_t r);
+    eq_ctx_t p;
     p.dec_new.i   = DecW'(r.dec_i);
     p.dec_new.q   = DecW'(r.dec_q);
     p.err_ffe.i   = DataW'(r.ef_i);
@@ -251,6 +258,7 @@ module tqm_eq_tb;
     cplx_t       err_dfe;
     coef_row_t   exp_coef;
     eq_ctx_t     exp_ctx;
+    eq_line_t    exp_line;
     cplx_t       exp_z;
     cplx_t       exp_d;
     logic [15:0] exp_cost;
@@ -273,6 +281,7 @@ module tqm_eq_tb;
     r.err_dfe    = '0;
     r.exp_coef   = '0;
     r.exp_ctx    = '0;
+    r.exp_line   = '0;
     r.exp_z      = '0;
     r.exp_d      = '0;
     r.exp_cost   = '0;
@@ -459,6 +468,7 @@ module tqm_eq_tb;
 
     r.exp_coef   = pack_row(nrow);
     r.exp_ctx    = pack_ctx(nx);
+    r.exp_line   = pack_line(nx);
     r.exp_cost   = MetW'(nx.cost);
     r.exp_energy = MetW'(nx.energy_last);
     r.exp_sat    = any_sat;
@@ -472,6 +482,7 @@ module tqm_eq_tb;
   // Stand-in context store
   // ===========================================================================
   eq_ctx_t mem_eq[NumCh];
+  eq_line_t mem_eq_line[NumCh];
   coef_row_t mem_live[NumCh];
   coef_row_t mem_saved[NumCh];
 
@@ -586,6 +597,14 @@ module tqm_eq_tb;
       if (met.coef_sat !== r.exp_sat) fail("coef_sat", r.t0, r.ch);
     end
 
+    if (slot_at(t, TEqLineWr, r)) begin
+      if (seg_eq_line.wr_valid !== 1'b1 || seg_eq_line.wr_data !== r.exp_line)
+        fail("EQ line write", r.t0, r.ch);
+      mem_eq_line[r.ch] = seg_eq_line.wr_data;
+    end else if (seg_eq_line.wr_valid !== 1'b0) begin
+      fail("EQ line write strobe", t, -1);
+    end
+
     if (slot_at(t, TEqWr, r)) begin
       if (seg_eq.wr_valid !== 1'b1 || seg_eq.wr_data !== r.exp_ctx) fail("EQ write", r.t0, r.ch);
       mem_eq[r.ch] = seg_eq.wr_data;
@@ -625,21 +644,23 @@ module tqm_eq_tb;
   task automatic drive(longint t);
     rec_t r;
 
-    slot.valid        <= 1'b0;
-    slot.slot         <= 'x;
-    seg_eq.rd_valid   <= 1'b0;
-    seg_eq.rd_data    <= 'x;
-    seg_coef.rd_valid <= 1'b0;
-    seg_coef.rd_data  <= 'x;
-    scaled.valid      <= 1'b0;
-    scaled.pair       <= 'x;
-    gate.valid        <= 1'b0;
-    gate.gate         <= 'x;
-    slc.valid         <= 1'b0;
-    slc.res           <= 'x;
-    err.valid         <= 1'b0;
-    err.ffe           <= 'x;
-    err.dfe           <= 'x;
+    slot.valid           <= 1'b0;
+    slot.slot            <= 'x;
+    seg_eq.rd_valid      <= 1'b0;
+    seg_eq.rd_data       <= 'x;
+    seg_eq_line.rd_valid <= 1'b0;
+    seg_eq_line.rd_data  <= 'x;
+    seg_coef.rd_valid    <= 1'b0;
+    seg_coef.rd_data     <= 'x;
+    scaled.valid         <= 1'b0;
+    scaled.pair          <= 'x;
+    gate.valid           <= 1'b0;
+    gate.gate            <= 'x;
+    slc.valid            <= 1'b0;
+    slc.res              <= 'x;
+    err.valid            <= 1'b0;
+    err.ffe              <= 'x;
+    err.dfe              <= 'x;
 
     if (slot_at(t, 0, r)) begin
       slot.valid <= 1'b1;
@@ -648,6 +669,10 @@ module tqm_eq_tb;
     if (slot_at(t, TEqRd + 1, r)) begin
       seg_eq.rd_valid <= 1'b1;
       seg_eq.rd_data  <= mem_eq[r.ch];
+    end
+    if (slot_at(t, TEqLineRd + 1, r)) begin
+      seg_eq_line.rd_valid <= 1'b1;
+      seg_eq_line.rd_data  <= mem_eq_line[r.ch];
     end
     if (slot_at(t, TCoefRd + 1, r)) begin
       seg_coef.rd_valid <= 1'b1;
@@ -687,14 +712,15 @@ module tqm_eq_tb;
 
     // Random start state of every channel, mirrored in the store
     for (int ch = 0; ch < NumCh; ch++) begin
-      ref_ctx[ch]    = rand_ctx();
-      ref_live[ch]   = rand_row();
-      ref_saved[ch]  = rand_row();
-      ref_seq[ch]    = 16'($urandom_range(0, 65535));
-      mem_eq[ch]     = pack_ctx(ref_ctx[ch]);
-      mem_live[ch]   = pack_row(ref_live[ch]);
-      mem_saved[ch]  = pack_row(ref_saved[ch]);
-      last_issue[ch] = -longint'(LWb);
+      ref_ctx[ch]     = rand_ctx();
+      ref_live[ch]    = rand_row();
+      ref_saved[ch]   = rand_row();
+      ref_seq[ch]     = 16'($urandom_range(0, 65535));
+      mem_eq[ch]      = pack_ctx(ref_ctx[ch]);
+      mem_eq_line[ch] = pack_line(ref_ctx[ch]);
+      mem_live[ch]    = pack_row(ref_live[ch]);
+      mem_saved[ch]   = pack_row(ref_saved[ch]);
+      last_issue[ch]  = -longint'(LWb);
     end
 
     rst_n = 1'b0;
