@@ -38,8 +38,8 @@ Port                Direction  Use
 ``win``             buffer     interpolation windows
 ``need``            dst        samples consumed and needed per symbol
 ``beat``            dst        output beat of a symbol at ``TOut``
-``seg_*``           store      context segments TIM, AGC, EQ, COEF, CAR,
-                               SLC and SUP
+``seg_*``           store      context segments TIM, AGC, EQ, EQ line,
+                               COEF, CAR, SLC and SUP
 ==================  =========  ==============================================
 
 The unit takes the parameters below.
@@ -50,6 +50,7 @@ Parameter       Default       Meaning
 ``TimW``        8             TIM segment width, bits
 ``AgcW``        8             AGC segment width
 ``EqW``         8             EQ segment width
+``EqLineW``     8             EQ line segment width
 ``CoefRowW``    8             COEF row width (one of two rows per channel)
 ``CarW``        8             CAR segment width
 ``SlcW``        8             SLC segment width
@@ -243,7 +244,8 @@ Segment    Read offset  Write offset      Rows          Storage
 TIM        0 (ph 0)     38 (ph 2)         Channels      single-port RAM
 CAR        1 (ph 1)     52 (ph 0)         Channels      single-port RAM
 AGC        12           34                Channels      flops
-EQ         22 (ph 2)    51 (ph 3)         Channels      single-port RAM
+EQ         22           51                Channels      flops
+EQ line    22 (ph 2)    31 (ph 3)         Channels      single-port RAM
 COEF       23 (ph 3)    32, 33 (ph 0,1)   2 Channels    single-port RAM
 SLC        34           50                Channels      flops
 SUP        40           54                Channels      flops
@@ -347,6 +349,7 @@ Array          Size                     Implementation
 sample banks   4 x 128 x 24             flops, one-read one-write
 TIM            16 x ``TimW``            ``fakeram7_64x256`` when over 4,096
 EQ             16 x ``EqW``             ``fakeram7_64x256`` when over 4,096
+EQ line        16 x ``EqLineW``         ``fakeram7_64x256`` when over 4,096
 CAR            16 x ``CarW``            ``fakeram7_64x256`` when over 4,096
 COEF           32 x ``CoefRowW``        ``fakeram7_64x256``, 8 macros for
                                         1,920 bits

@@ -38,9 +38,22 @@ stated rounding.
 Context
 ~~~~~~~
 
-The EQ segment holds the state that the previous symbol left for the current
-one. Its fields are listed below from the most significant bit down, and its
-width is ``EqCtxW`` = 879 bits.
+The state that the previous symbol left for the current one is split over
+two segments by the cycle in which it is known. The EQ line segment holds the
+lines, which are complete once the new samples are in, and the EQ segment
+holds the fields that wait for the decision and the errors. Their fields are
+listed below from the most significant bit down.
+
+The EQ line segment is ``EqLineW`` = 752 bits wide.
+
+=============  =====  ========================================================
+Field          Bits   Content
+=============  =====  ========================================================
+dline          240    24 decisions a(n-2) to a(n-25), newest in entry 0
+xline          512    16 samples of the previous FFE line, newest in entry 0
+=============  =====  ========================================================
+
+The EQ segment is ``EqCtxW`` = 127 bits wide.
 
 =============  =====  ========================================================
 Field          Bits   Content
@@ -55,8 +68,6 @@ upd_dfe        1      DFE was on in the previous symbol
 upd_en         1      previous symbol was not frozen
 upd_mode       2      equalizer mode of the previous symbol
 dec_new        10     decision a(n-1) of the previous symbol
-dline          240    24 decisions a(n-2) to a(n-25), newest in entry 0
-xline          512    16 samples of the previous FFE line, newest in entry 0
 =============  =====  ========================================================
 
 The COEF segment holds one row of coefficients, ``CoefRowW`` = 1920 bits,
@@ -77,8 +88,8 @@ The store reads the saved row in place of the live row on a slot with
 Slot Start
 ~~~~~~~~~~
 
-On a slot with ``init`` set the read data of both segments is ignored and the
-values below are used instead. The slot then runs as any other.
+On a slot with ``init`` set the read data of the three segments is ignored and
+the values below are used instead. The slot then runs as any other.
 
 ==================  ==========================================================
 Value               Reset value
@@ -100,7 +111,8 @@ The main tap counts T/2 samples from the newest entry of the line, so
 main tap k delays the signal by k half symbols.
 
 On a slot with ``restore`` set (and ``init`` clear) the COEF data is the saved
-row, the EQ data is used as read, and the pending update is skipped. When
+row, the EQ and EQ line data are used as read, and the pending update is
+skipped. When
 both bits are set, ``init`` takes precedence.
 
 Coefficient Update
@@ -292,38 +304,52 @@ Timing
 The unit accepts a slot every 4 cycles. The table below gives the cycle after
 issue of every port event.
 
-================  =====  ======================================================
-Event             Cycle  Content
-================  =====  ======================================================
-EQ read data      23     context of the previous symbol
-COEF read data    24     c(n-1) and b(n-1)
-gate              24     ``gate.freeze`` of the slot
-scaled pair       29     ``mid`` and ``on``
-COEF write        32     c(n) and b(n)
-eqout             39     z and d
-slc               45     decision of the slot
-metrics           48     cma_cost, tap_energy, coef_sat
-err               49     ``err.ffe`` and ``err.dfe``
-EQ write          51     fields of the Stored Errors section
-================  =====  ======================================================
+==================  =====  ====================================================
+Event               Cycle  Content
+==================  =====  ====================================================
+EQ read data        23     fields of the previous symbol
+EQ line read data   23     x(n-1) and a-line(n-1)
+COEF read data      24     c(n-1) and b(n-1)
+gate                24     ``gate.freeze`` of the slot
+scaled pair         29     ``mid`` and ``on``
+EQ line write       31     x(n) and a-line(n)
+COEF write          32     c(n) and b(n)
+eqout               39     z and d
+slc                 45     decision of the slot
+metrics             48     cma_cost, tap_energy, coef_sat
+err                 49     ``err.ffe`` and ``err.dfe``
+EQ write            51     the other fields of the Stored Errors section
+==================  =====  ====================================================
+
+Each field is held only from its read to its last use or its write. The
+lines are held in two slot-rate registers, loaded at the end of cycles 23 and
+27, and the EQ line segment is written from the second one and the registered
+pair. The oldest decision is dropped after the DFE update products take it
+from the read data, and the two oldest samples after the FFE update
+products. The errors and mode bits read from the EQ segment are used up by
+cycle 27, so only cost, energy_part and energy_last travel on to the EQ
+write, joined by the new decision, the CMA error and the cost of the slot.
+The EQ write data is not registered in the unit, because the store holds
+each write to its flop array in a register before the row is written.
 
 Ports
 ~~~~~
 
 The ports of ``tqm_eq`` are listed below.
 
-==============  ====================  =======================================
-Port            Type                  Use
-==============  ====================  =======================================
-``clk``         input                 clock
-``rst_n``       input                 synchronous reset, active low
-``slot``        ``tqm_slot_if.dst``   slot descriptor at issue
-``seg_eq``      ``tqm_seg_if.unit``   EQ segment, ``EqCtxW`` bits
-``seg_coef``    ``tqm_seg_if.unit``   COEF live row, ``CoefRowW`` bits
-``scaled``      ``tqm_pair_if.dst``   AGC output pair
-``gate``        ``tqm_gate_if.dst``   freeze of the slot
-``slc``         ``tqm_slc_if.dst``    decision of the slot
-``err``         ``tqm_err_if.dst``    FFE-domain and DFE errors
-``eqout``       ``tqm_eqout_if.src``  z and d
-``met``         ``tqm_met_if.eq``     metrics
-==============  ====================  =======================================
+================  ====================  =====================================
+Port              Type                  Use
+================  ====================  =====================================
+``clk``           input                 clock
+``rst_n``         input                 synchronous reset, active low
+``slot``          ``tqm_slot_if.dst``   slot descriptor at issue
+``seg_eq``        ``tqm_seg_if.unit``   EQ segment, ``EqCtxW`` bits
+``seg_eq_line``   ``tqm_seg_if.unit``   EQ line segment, ``EqLineW`` bits
+``seg_coef``      ``tqm_seg_if.unit``   COEF live row, ``CoefRowW`` bits
+``scaled``        ``tqm_pair_if.dst``   AGC output pair
+``gate``          ``tqm_gate_if.dst``   freeze of the slot
+``slc``           ``tqm_slc_if.dst``    decision of the slot
+``err``           ``tqm_err_if.dst``    FFE-domain and DFE errors
+``eqout``         ``tqm_eqout_if.src``  z and d
+``met``           ``tqm_met_if.eq``     metrics
+================  ====================  =====================================
