@@ -38,8 +38,8 @@ Port                Direction  Use
 ``win``             buffer     interpolation windows
 ``need``            dst        samples consumed and needed per symbol
 ``beat``            dst        output beat of a symbol at ``TOut``
-``seg_*``           store      context segments TIM, LINE, AGC, EQ, COEF,
-                               CAR, SLC and SUP
+``seg_*``           store      context segments TIM, TIM line, AGC, EQ, EQ
+                               line, COEF, CAR, SLC and SUP
 ==================  =========  ==============================================
 
 The unit takes the parameters below.
@@ -48,9 +48,10 @@ The unit takes the parameters below.
 Parameter       Default       Meaning
 ==============  ============  ================================================
 ``TimW``        8             TIM segment width, bits
-``LineW``       8             LINE segment width
+``LineW``       8             TIM line segment width
 ``AgcW``        8             AGC segment width
 ``EqW``         8             EQ segment width
+``EqLineW``     8             EQ line segment width
 ``CoefRowW``    8             COEF row width (one of two rows per channel)
 ``CarW``        8             CAR segment width
 ``SlcW``        8             SLC segment width
@@ -59,7 +60,7 @@ Parameter       Default       Meaning
 ==============  ============  ================================================
 
 The top passes each unit's ``<Unit>CtxW`` as the segment width, and
-``TimLineW`` as the LINE width. Channel numbers are 0 to Channels - 1. An
+``TimLineW`` as the TIM line width. Channel numbers are 0 to Channels - 1. An
 input beat whose ``s_id`` is not below Channels is treated as a beat for a
 disabled channel.
 
@@ -227,10 +228,10 @@ Context Store
 =============
 
 Each unit's context is held in one segment, with one row per channel. The
-timing unit has a second segment (LINE) for its matched-filter line, which is
-read just before the filter needs it and written back as soon as the new line
-is formed, so the line is not carried through the pipeline between the read
-and the write of the loop state. A unit never supplies a row. The store writes
+timing and equalizer units have a second segment (TIM line, EQ line) for
+their delay lines, which is read just before the lines are needed and written
+back as soon as the new lines are formed, so the lines are not carried
+through the pipeline to the write of the loop state. A unit never supplies a row. The store writes
 a segment at the row of the channel that its own slot record names for the
 segment's write cycle, so a slot can touch no other channel's context.
 
@@ -246,10 +247,11 @@ t0 + R + 1. The write takes place at the write offset W when the unit raises
 Segment    Read offset  Write offset      Rows          Storage
 =========  ===========  ================  ============  =======================
 TIM        0            38                Channels      flops
-LINE       17 (ph 1)    19 (ph 3)         Channels      single-port RAM
+TIM line   17 (ph 1)    19 (ph 3)         Channels      single-port RAM
 CAR        1 (ph 1)     52 (ph 0)         Channels      single-port RAM
 AGC        12           34                Channels      flops
-EQ         22 (ph 2)    51 (ph 3)         Channels      single-port RAM
+EQ         22           51                Channels      flops
+EQ line    22 (ph 2)    31 (ph 3)         Channels      single-port RAM
 COEF       23 (ph 3)    32, 33 (ph 0,1)   2 Channels    single-port RAM
 SLC        34           50                Channels      flops
 SUP        40           54                Channels      flops
@@ -351,9 +353,10 @@ The arrays of a 16-channel build map as follows.
 Array          Size                     Implementation
 =============  =======================  =====================================
 sample banks   4 x 128 x 24             flops, one-read one-write
-LINE           16 x ``LineW``           ``fakeram7_64x256``, 3 macros for
+TIM line       16 x ``LineW``           ``fakeram7_64x256``, 3 macros for
                                         736 bits
 EQ             16 x ``EqW``             ``fakeram7_64x256`` when over 4,096
+EQ line        16 x ``EqLineW``         ``fakeram7_64x256`` when over 4,096
 CAR            16 x ``CarW``            ``fakeram7_64x256`` when over 4,096
 COEF           32 x ``CoefRowW``        ``fakeram7_64x256``, 8 macros for
                                         1,920 bits

@@ -22,27 +22,27 @@ Context
 
 The unit keeps its context in two segments. The loop state (TIM) is read at
 ``TTimRd`` (cycle 0) and written back at ``TTimWr`` (cycle 38). The
-matched-filter line (LINE) is read at ``TLineRd`` (cycle 17), one cycle
+matched-filter line (the TIM line segment) is read at ``TLineRd`` (cycle 17), one cycle
 before the filter takes the mid vector, and written back at ``TLineWr``
 (cycle 19), as soon as the on-time interpolant completes the new line. On a
 slot with ``init`` set the read data of both segments is ignored and the
 reset values are used instead. The following table lists the fields.
 
-=========  =======  =====================  =========================================  ==============
-Field      Segment  Format                 Meaning                                    Reset
-=========  =======  =====================  =========================================  ==============
-``frac``   TIM      U0.24                  fraction P of the last on-time position    0
-``step``   TIM      U8.24                  step S of this symbol, samples per T/2     ``tim_step``
-``integ``  TIM      signed 32, 2^-32       loop integrator I, samples per T/2         0
-``prev``   TIM      complex 16             AGC-scaled on-time sample of the last      0
-                                           symbol
-``line``   LINE     23 complex 16          matched-filter delay line L[0..22],        0
-                                           L[0] newest
-=========  =======  =====================  =========================================  ==============
+=========  ========  =====================  =========================================  ==============
+Field      Segment   Format                 Meaning                                    Reset
+=========  ========  =====================  =========================================  ==============
+``frac``   TIM       U0.24                  fraction P of the last on-time position    0
+``step``   TIM       U8.24                  step S of this symbol, samples per T/2     ``tim_step``
+``integ``  TIM       signed 32, 2^-32       loop integrator I, samples per T/2         0
+``prev``   TIM       complex 16             AGC-scaled on-time sample of the last      0
+                                            symbol
+``line``   TIM line  23 complex 16          matched-filter delay line L[0..22],        0
+                                            L[0] newest
+=========  ========  =====================  =========================================  ==============
 
 The packed struct ``tim_ctx_t`` of ``tqm_tim_pkg`` holds the TIM fields in
 the order ``prev``, ``integ``, ``step``, ``frac`` from the most significant
-bit down, 120 bits in all (``TimCtxW``). The LINE row is ``line_t``, 736 bits
+bit down, 120 bits in all (``TimCtxW``). The TIM line row is ``line_t``, 736 bits
 (``TimLineW``), with element k at bits 32 k and up. Every complex word holds
 Q above I.
 
