@@ -284,10 +284,10 @@ Cycle   Step
 ======  ================================================================
 41      context data, reset values on ``init``
 45      slicer result captured
-48      metrics captured, D, S and f of the band-edge check
-49      threshold comparisons, f asr(S, 10)
-50      next state and counts, D - T
-51      ``band`` for the context write
-52      output beat
+48      metrics captured, D and S of the band-edge check, f recoded
+49      threshold comparisons, f asr(S, 10) in carry-save form
+50      next state and counts, f asr(S, 10) summed
+51      D - T
+52      output beat, ``band`` for the context write
 54      mode flops, status, events and context write
 ======  ================================================================

@@ -400,33 +400,67 @@ module tqm_sup
   localparam int unsigned ErrorW = TermW - TermShift + 1;
   localparam int unsigned CheckW = ErrorW + 3;
 
-  logic signed [       SumW-1:0] band_diff_q;
-  logic        [       SumW-1:0] band_sum_q;
-  logic signed [           15:0] band_freq_q;
-  logic signed [      TermW-1:0] band_prod_q;
-  logic signed [     ErrorW-1:0] band_error_q;
-  logic                          band_q;
-  logic signed [SumW-SumShift:0] band_scale;
-  logic signed [     CheckW-1:0] band_lead;
-  logic signed [     CheckW-1:0] band_lag;
+  localparam int unsigned FreqW = 16;
+  localparam int unsigned FreqDigits = FreqW / 2;
+
+  logic signed [       SumW-1:0]      band_diff_q;
+  logic        [       SumW-1:0]      band_sum_q;
+  logic        [ FreqDigits-1:0][2:0] band_digits;
+  logic        [ FreqDigits-1:0][2:0] band_digits_q;
+  logic        [      TermW-1:0]      band_part_sum;
+  logic        [      TermW-1:0]      band_part_carry;
+  logic        [      TermW-1:0]      band_part_sum_q;
+  logic        [      TermW-1:0]      band_part_carry_q;
+  logic signed [      TermW-1:0]      band_prod_q;
+  logic signed [     ErrorW-1:0]      band_error_q;
+  logic                               band_q;
+  logic signed [SumW-SumShift:0]      band_scale;
+  logic signed [     CheckW-1:0]      band_lead;
+  logic signed [     CheckW-1:0]      band_lag;
 
   assign band_scale = signed'({1'b0, band_sum_q[SumW-1:SumShift]});
   assign band_lead  = CheckW'(signed'({1'b0, band_sum_q})) - (CheckW'(band_error_q) <<< 2);
   assign band_lag   = CheckW'(signed'({1'b0, band_sum_q})) + (CheckW'(band_error_q) <<< 2);
 
+  // The frequency is recoded as it is captured, and its product with the sum
+  // stays in carry-save form for a stage, because a plain 16 x 16 multiply
+  // from the metric registers missed the clock.
+  tqm_booth #(
+      .Width(FreqW)
+  ) u_band_digits (
+      .value (met.car_freq[31:16]),
+      .negate(1'b0),
+      .digits(band_digits)
+  );
+
+  tqm_mul_cs #(
+      .XW    (SumW - SumShift + 1),
+      .Digits(FreqDigits),
+      .Width (TermW)
+  ) u_band_prod (
+      .x     (band_scale),
+      .digits(band_digits_q),
+      .sum   (band_part_sum),
+      .carry (band_part_carry)
+  );
+
   always_ff @(posedge clk) begin
     if (met.valid) begin
-      band_diff_q <= signed'({1'b0, met.band_hi}) - signed'({1'b0, met.band_lo});
-      band_sum_q  <= SumW'(met.band_hi) + SumW'(met.band_lo);
-      band_freq_q <= signed'(met.car_freq[31:16]);
+      band_diff_q   <= signed'({1'b0, met.band_hi}) - signed'({1'b0, met.band_lo});
+      band_sum_q    <= SumW'(met.band_hi) + SumW'(met.band_lo);
+      band_digits_q <= band_digits;
     end
     if (live_q[TMet+1]) begin
-      band_prod_q <= TermW'(band_freq_q * band_scale);
+      band_part_sum_q   <= band_part_sum;
+      band_part_carry_q <= band_part_carry;
     end
     if (live_q[TMet+2]) begin
-      band_error_q <= ErrorW'(band_diff_q) - ErrorW'(band_prod_q >>> TermShift);
+      band_prod_q <= signed'(band_part_sum_q + band_part_carry_q);
     end
     if (live_q[TMet+3]) begin
+      band_error_q <= ErrorW'(band_diff_q) - ErrorW'(band_prod_q >>> TermShift);
+    end
+    if (live_q[TMet+4]) begin
       band_q <= (band_lead >= 0) && (band_lag >= 0);
     end
   end
