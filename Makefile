@@ -74,13 +74,13 @@ ci:
 # -----------------------------------------------------------------------------
 lint: $(BUILDS:%=lint-%) lint-verible lint-doc
 
-# Every file parses, and every file outside the keep list is in Verible's layout
-SV_FILES     := $(sort $(wildcard rtl/*/*.sv dv/*/*.sv dv/*/*/*.sv))
-VERIBLE_KEEP := $(shell grep -v '^\#' dv/lint/verible_keep.txt)
+# Every file parses and is in Verible's layout. A hand-aligned table is fenced
+# by verilog_format off and on comments.
+SV_FILES := $(sort $(wildcard rtl/*/*.sv dv/*/*.sv dv/*/*/*.sv))
 
 lint-verible:
 	verible-verilog-syntax $(SV_FILES)
-	@status=0; for file in $(filter-out $(VERIBLE_KEEP),$(SV_FILES)); do \
+	@status=0; for file in $(SV_FILES); do \
 	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "not in Verible layout: $$file"; status=1; }; \
 	done; exit $$status
 

@@ -7,6 +7,7 @@ package tqm_pkg;
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   localparam int unsigned NumCh      = 16;
   localparam int unsigned ChW        = 4;
   localparam int unsigned SlotCycles = 4;
@@ -44,6 +45,7 @@ package tqm_pkg;
 
   // Constellation grid spacing at the equalizer input and output
   localparam int unsigned GridShift  = 9;   // one grid unit is 512 LSB
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Slot timeline, cycles after issue
@@ -52,6 +54,7 @@ package tqm_pkg;
   // its write data at cycle W and the context store writes in that cycle.
   // Single-port RAM segments keep their read and write cycles on distinct
   // slot phases.
+  // verilog_format: off
   localparam int unsigned TTimRd     = 0;   // TIM read address (flops)
   localparam int unsigned TCarRd     = 1;   // CAR read address (flops)
   localparam int unsigned TAgcRd     = 12;  // AGC read address (flops)
@@ -93,6 +96,7 @@ package tqm_pkg;
   localparam int unsigned TErr       = 49;  // FFE and DFE errors to EQ
   localparam int unsigned TOut       = 52;  // output beat to the queues
   localparam int unsigned TCoarse    = 52;  // coarse frequency to the mixer
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Modes and states
@@ -130,51 +134,59 @@ package tqm_pkg;
   // Per-channel configuration, active copy
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [3:0]  main_tap;       // FFE cold-start main tap
-    logic [1:0]  mf_bank;
-    qam_e        qam;
+    logic [3:0] main_tap;  // FFE cold-start main tap
+    logic [1:0] mf_bank;
+    qam_e       qam;
   } cfg_mode_t;
 
   typedef struct packed {
-    logic [4:0]  ki_lock_shift;  // gains while LOCKED
-    logic [4:0]  kp_lock_shift;
-    logic [4:0]  ki_shift;       // gains in every other state
-    logic [4:0]  kp_shift;
+    logic [4:0] ki_lock_shift;  // gains while LOCKED
+    logic [4:0] kp_lock_shift;
+    logic [4:0] ki_shift;       // gains in every other state
+    logic [4:0] kp_shift;
   } cfg_tim_gain_t;
 
   typedef struct packed {
-    logic [4:0]  ki_shift;
-    logic [7:0]  ki_mant;
-    logic [4:0]  kp_shift;
-    logic [7:0]  kp_mant;
+    logic [4:0] ki_shift;
+    logic [7:0] ki_mant;
+    logic [4:0] kp_shift;
+    logic [7:0] kp_mant;
   } cfg_car_gain_t;
 
   typedef struct packed {
+    // verilog_format: off
     logic [4:0]  offload_shift;  // fine-to-coarse frequency offload
     logic [3:0]  agc_shift;      // AGC gain step
+    // verilog_format: on
     logic [4:0]  mu_dfe_shift;
     logic [4:0]  mu_ffe_shift;
     logic [4:0]  mu_cma_shift;
   } cfg_adapt_t;
 
   typedef struct packed {
+    // verilog_format: off
     logic [15:0] loss_err;       // short error power, loss of lock
     logic [15:0] acq_err;        // kept in the map, not read
     logic [15:0] save_mer;       // MER save level, Q8.8 dB
     logic [15:0] lock_mer;       // MER lock level, Q8.8 dB
     logic [15:0] track_timeout;  // symbols / 256
+    // verilog_format: on
   } cfg_lock_t;
 
   typedef struct packed {
+    // verilog_format: off
     logic [15:0] dwell;          // symbols / 16 per sweep position
     logic [15:0] step;           // sweep step, cycles per symbol 2^-16
     logic [15:0] range;          // sweep range, cycles per symbol 2^-16
+    // verilog_format: on
   } cfg_sweep_t;
 
   typedef struct packed {
+    // verilog_format: off
     logic [7:0]  hangover;       // symbols after the last impulse
     logic [11:0] max_len;        // longest freeze, symbols
     logic [3:0]  imp_shift;      // impulse threshold above average power
+    // verilog_format: on
   } cfg_freeze_t;
 
   typedef struct packed {
@@ -184,8 +196,10 @@ package tqm_pkg;
     cfg_adapt_t    adapt;
     cfg_car_gain_t car_gain;
     cfg_tim_gain_t tim_gain;
+    // verilog_format: off
     logic [15:0]   rate_ratio;   // Rs/Fs, U0.16
     logic [31:0]   tim_step;     // Fs/(2 Rs), U8.24 samples per half symbol
+    // verilog_format: on
     cfg_mode_t     mode;
   } cfg_t;
 
@@ -197,9 +211,11 @@ package tqm_pkg;
     eq_mode_e    eq_mode;
     logic        dfe_on;
     car_mode_e   car_mode;
+    // verilog_format: off
     logic        freeze;         // hangover of an earlier impulse
     logic        reseed;         // reseed the AGC power references
     logic        fine;           // equalizer step shifts grow by 2
+    // verilog_format: on
   } mode_t;
 
   // ---------------------------------------------------------------------------
@@ -207,11 +223,13 @@ package tqm_pkg;
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic [ChW-1:0]  ch;
+    // verilog_format: off
     logic [SeqW-1:0] seq;        // symbols of this channel since restart
     logic            init;       // units replace their context with reset values
     logic            restore;    // read the saved coefficient row and frequency
     logic            save;       // write coefficients and frequency to both rows
     logic            first;      // first symbol after restart or reacquire
+    // verilog_format: on
     mode_t           mode;
     cfg_t            cfg;
   } slot_t;
@@ -248,8 +266,10 @@ package tqm_pkg;
   // Slot-phase gate from the AGC, high freezes every update of the slot
   typedef struct packed {
     logic       freeze;
+    // verilog_format: off
     logic       impulse;         // impulse seen in this slot
     logic       loss;            // signal loss seen in this slot
+    // verilog_format: on
   } gate_t;
 
   // Slicer result
@@ -264,43 +284,50 @@ package tqm_pkg;
 
   // Metrics reported to the sequencer
   typedef struct packed {
+    // verilog_format: off
     logic [15:0] mer_db;         // last complete window, Q8.8 dB
     logic        mer_new;        // a window completed in this slot
     logic [15:0] err_short;      // short error power
     logic [15:0] cma_cost;       // short CMA cost
     logic [15:0] tap_energy;     // last complete measure
     logic        fd_lock;        // frequency detector lock
+    // verilog_format: on
     logic        phase_jump;
+    // verilog_format: off
     logic        phase_dir;      // 1 for +90 degrees
     logic [23:0] band_hi;        // band-edge power average above the carrier
     logic [23:0] band_lo;        // band-edge power average below the carrier
     logic        sweep_expired;  // dwell at the sweep position expired
+    // verilog_format: on
   } metric_t;
 
   // ---------------------------------------------------------------------------
   // Output beat
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic              first;
-    logic              phase_jump;
-    logic              erasure;
-    logic              drop;
-    logic              locked;
+    logic first;
+    logic phase_jump;
+    logic erasure;
+    logic drop;
+    logic locked;
   } beat_flags_t;
 
   typedef struct packed {
     logic [2:0]        rsvd;
+    // verilog_format: off
     beat_flags_t       flags;    // bits 36:32
     logic [ChW-1:0]    ch;       // bits 31:28
     logic [LevelW-1:0] level_q;  // bits 27:24
     logic [LevelW-1:0] level_i;  // bits 23:20
     logic [SoftW-1:0]  soft_q;   // bits 19:10
     logic [SoftW-1:0]  soft_i;   // bits 9:0
+    // verilog_format: on
   } beat_t;
 
   // ---------------------------------------------------------------------------
   // Register map, byte addresses
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   localparam int unsigned AddrW         = 12;
 
   localparam logic [11:0] RegId         = 12'h000;
@@ -366,6 +393,7 @@ package tqm_pkg;
   localparam int unsigned IrqSaturate   = 8;
   localparam int unsigned IrqSnapDone   = 9;
   localparam int unsigned IrqW          = 10;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Helpers

@@ -16,14 +16,14 @@ module tqm_top
     parameter bit SnapshotEn = 1'b1
 `endif
 ) (
-    input  logic                clk,
-    input  logic                rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // input stream
-    input  logic                s_axis_tvalid,
-    output logic                s_axis_tready,
-    input  logic [2*InW-1:0]    s_axis_tdata,
-    input  logic [ChW-1:0]      s_axis_tid,
+    input  logic             s_axis_tvalid,
+    output logic             s_axis_tready,
+    input  logic [2*InW-1:0] s_axis_tdata,
+    input  logic [  ChW-1:0] s_axis_tid,
 
     // output stream
     output logic                m_axis_tvalid,
@@ -31,50 +31,50 @@ module tqm_top
     output logic [OutDataW-1:0] m_axis_tdata,
 
     // registers
-    input  logic                psel,
-    input  logic                penable,
-    input  logic                pwrite,
-    input  logic [AddrW-1:0]    paddr,
-    input  logic [31:0]         pwdata,
-    input  logic [3:0]          pstrb,
-    input  logic [2:0]          pprot,
-    output logic [31:0]         prdata,
-    output logic                pready,
-    output logic                pslverr,
-    output logic                irq
+    input  logic             psel,
+    input  logic             penable,
+    input  logic             pwrite,
+    input  logic [AddrW-1:0] paddr,
+    input  logic [     31:0] pwdata,
+    input  logic [      3:0] pstrb,
+    input  logic [      2:0] pprot,
+    output logic [     31:0] prdata,
+    output logic             pready,
+    output logic             pslverr,
+    output logic             irq
 );
 
   // ---------------------------------------------------------------------------
   // Links
   // ---------------------------------------------------------------------------
-  tqm_csr_if    csr_link ();
-  tqm_mode_if   mode_link ();
-  tqm_slot_if   slot_link ();
-  tqm_win_if    win_link ();
+  tqm_csr_if csr_link ();
+  tqm_mode_if mode_link ();
+  tqm_slot_if slot_link ();
+  tqm_win_if win_link ();
   tqm_mixwin_if mixwin_link ();
-  tqm_need_if   need_link ();
-  tqm_pair_if   interp_link ();
-  tqm_pair_if   mf_link ();
-  tqm_pair_if   scaled_link ();
-  tqm_gate_if   gate_link ();
-  tqm_eqout_if  eqout_link ();
-  tqm_cplx_if   equalized_link ();
-  tqm_slc_if    slc_link ();
-  tqm_err_if    err_link ();
+  tqm_need_if need_link ();
+  tqm_pair_if interp_link ();
+  tqm_pair_if mf_link ();
+  tqm_pair_if scaled_link ();
+  tqm_gate_if gate_link ();
+  tqm_eqout_if eqout_link ();
+  tqm_cplx_if equalized_link ();
+  tqm_slc_if slc_link ();
+  tqm_err_if err_link ();
   tqm_coarse_if coarse_link ();
-  tqm_met_if    met_link ();
-  tqm_beat_if   beat_link ();
-  tqm_snap_if   snap_link ();
+  tqm_met_if met_link ();
+  tqm_beat_if beat_link ();
+  tqm_snap_if snap_link ();
 
-  tqm_seg_if #(.Width(tqm_tim_pkg::TimCtxW))  seg_tim ();
+  tqm_seg_if #(.Width(tqm_tim_pkg::TimCtxW)) seg_tim ();
   tqm_seg_if #(.Width(tqm_tim_pkg::TimLineW)) seg_line ();
-  tqm_seg_if #(.Width(tqm_agc_pkg::AgcCtxW))  seg_agc ();
-  tqm_seg_if #(.Width(tqm_eq_pkg::EqCtxW))    seg_eq ();
-  tqm_seg_if #(.Width(tqm_eq_pkg::EqLineW))   seg_eq_line ();
-  tqm_seg_if #(.Width(tqm_eq_pkg::CoefRowW))  seg_coef ();
-  tqm_seg_if #(.Width(tqm_car_pkg::CarCtxW))  seg_car ();
-  tqm_seg_if #(.Width(tqm_slc_pkg::SlcCtxW))  seg_slc ();
-  tqm_seg_if #(.Width(tqm_sup_pkg::SupCtxW))  seg_sup ();
+  tqm_seg_if #(.Width(tqm_agc_pkg::AgcCtxW)) seg_agc ();
+  tqm_seg_if #(.Width(tqm_eq_pkg::EqCtxW)) seg_eq ();
+  tqm_seg_if #(.Width(tqm_eq_pkg::EqLineW)) seg_eq_line ();
+  tqm_seg_if #(.Width(tqm_eq_pkg::CoefRowW)) seg_coef ();
+  tqm_seg_if #(.Width(tqm_car_pkg::CarCtxW)) seg_car ();
+  tqm_seg_if #(.Width(tqm_slc_pkg::SlcCtxW)) seg_slc ();
+  tqm_seg_if #(.Width(tqm_sup_pkg::SupCtxW)) seg_sup ();
 
   // ---------------------------------------------------------------------------
   // Registers
