@@ -152,7 +152,9 @@ rules are in the Datapath Specification and the test plan.
      - The DFE is neither applied nor adapted in ACQUIRE. Divergence leads to
        COLD from every active state, and a TRACK timeout goes through COLD.
      - sup unit testbench (divergence from every active state), top-level
-       test diverge_ci (all step shifts 0).
+       tests diverge_ci (all step shifts 0, divergence from ACQUIRE),
+       diverge_track_ci, diverge_lock_ci, diverge_warm_ci and
+       timeout_cold_ci.
    * - 3
      - Coarse mixer words applied at write-back make a channel's output depend
        on the other channels' load.
@@ -303,10 +305,12 @@ findings are listed below, heaviest first.
      - The lane operands and operation code are registered after the one-hot
        merge, the carrier-loop integrator and DCO phase adds are split with a
        registered carry, and the detector, sweep and gain-control products
-       are kept in carry-save form into the next stage. Paths in the
-       equalizer, timing, slicer, context and sequencer units close. The
-       remaining paths are in the gain control and the carrier unit, which
-       the README lists.
+       are kept in carry-save form into the next stage. A third pass gave
+       the band-edge squares and the detector normalization their own
+       stages, rounded the gain step a stage earlier, registered the loop
+       rounding constants and the derotator's table read, and keeps the
+       sequencer's band-edge product in carry-save form for a stage. Five
+       endpoints still miss by up to 22.5 ps, which the README lists.
      - make synth (README figures).
    * - 3
      - Booth recoding, carry-save compression and split adds were written
@@ -314,7 +318,8 @@ findings are listed below, heaviest first.
      - minor
      - One recoder, one carry-save multiplier, one compressor tree and one
        split adder in the common folder, instantiated where a product or add
-       spans stages. The two RAM wrappers share their flop array.
+       spans stages. The two RAM wrappers share their flop array and place
+       their macros through one tile module.
      - Every unit testbench and the top-level tests, bit-exact against the
        unchanged model.
    * - 4
@@ -332,23 +337,31 @@ findings are listed below, heaviest first.
      - minor
      - Top-level tests run four at a time after their simulators are built.
        A multithreaded build is available for long runs on an idle host.
-     - make model-long runs the long recovery cases on the bit-exact model,
-       and the README marks the figures that come from it. The long set was
-       not run on the design.
+     - make test-top-long was run on the design, and the README gives each
+       figure with the revision it was measured on. make model-long runs
+       the long recovery cases on the bit-exact model.
    * - 6
      - The slicer testbench did not parse in Verible, RESTART_PENDING was
        not checked at the cycle after the request, and the timing and
        equalizer units carry their delay lines through about 13,000 flops.
      - minor
-     - Every SystemVerilog file parses in Verible and every file without
-       hand-aligned tables is in its layout, which make lint checks. The
-       register test reads RESTART_PENDING around the request. The delay
-       lines are unchanged.
-     - make lint, top-level test regs. The flop count and the twelve files
-       with aligned tables outside Verible's layout are known issues.
+     - Every SystemVerilog file parses and is in Verible's layout, with
+       hand-aligned tables fenced by format comments, and make lint checks
+       both. The register test reads RESTART_PENDING around the request. The
+       two delay lines have segments of their own, the TIM line read at 17
+       and written at 19 and the EQ line read at 22 and written at 31, so
+       they are no longer carried to the write of the loop state.
+     - make lint, top-level test regs, make synth-area (cell counts before
+       and after in the README).
    * - 7
      - The band-edge check, divergence from every active state and the DCO
        slope during a freeze were specified but not built.
      - serious
      - Built with the recovery machinery (second review, rows 1, 2 and 4).
-     - band_edge_ci, diverge_ci, car unit testbench.
+       The band-edge check compares the imbalance with the fine frequency,
+       and a frozen slot coasts the DCO on a smoothed slope and the timing
+       NCO on its integrator.
+     - band_edge_ci, band_pass_ci, diverge_ci, diverge_track_ci,
+       diverge_lock_ci, diverge_warm_ci, timeout_cold_ci, fm_impulse7_ci,
+       car unit testbench. fm_impulse1_ci stays in group known, because a
+       1 MBd channel under this FM never locks.
