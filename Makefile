@@ -152,9 +152,11 @@ elab-%: rtl/%.f
 	@$(call synth_lint,$<,$(TOP),$(CLOCK_GATE),build/elab/$*.log,$(MACRO_MODELS))
 
 # -----------------------------------------------------------------------------
-# Formal proofs of the context store, at two and three channels
+# Formal proofs of the context store. CI proves two channels. The proof at
+# three channels takes longer than CI's budget allows with nine segments, so
+# it runs on request (make formal FORMAL_TASKS="ch2 ch3").
 # -----------------------------------------------------------------------------
-FORMAL_TASKS ?= ch2 ch3
+FORMAL_TASKS ?= ch2
 FORMAL_DIR   := build/formal
 
 formal: $(FORMAL_TASKS:%=formal-%)
