@@ -648,9 +648,9 @@ minutes, because every thread waits whenever another one is descheduled. The
 profile-guided build needs a second build and a training run, which cost more
 than its gain of under 10% saves. The harness itself takes about 1% of a run.
 
-With ``TOP_TEST_JOBS=2`` on the same host, the 19 top-level tests of CI took
-5.5 minutes after the builds, against 8.6 minutes of simulation summed over
-the tests.
+With ``TOP_TEST_JOBS=3`` on the same host, shared with other runs, ``make
+test`` took about 34 minutes for its 45 tests and 13 known tests, builds
+included. ``make ci`` prints the time of each of its steps.
 
 4.4 Tests
 ---------
