@@ -886,23 +886,26 @@ The measured totals are given below, with the four exclusions of
 ==========  ===================  ========
 Measure     Hit / points         Coverage
 ==========  ===================  ========
-lines       1,171 / 1,177        99.5 %
-branches    765 / 798            95.9 %
+lines       1,232 / 1,240        99.4 %
+branches    802 / 838            95.7 %
 ==========  ===================  ========
 
 The files below 90 % of their branches are listed below. Every file is at
-or above 95 % of its lines.
+or above 95 % of its lines except ``tim/tqm_tim_loop.sv`` (91.3 %), whose
+missed lines are the two saturation arms of the loop correction.
 
-===========================  ========  ========
-File                         Lines     Branches
-===========================  ========  ========
-``car/tqm_car_derot.sv``     100 %     83.3 %
-``car/tqm_car_fd.sv``        100 %     75.0 %
-``car/tqm_car_pd.sv``        100 %     75.0 %
-``common/tqm_ram_1r1w.sv``   100 %     87.5 %
-``eq/tqm_eq_filter.sv``      100 %     83.3 %
-``eq/tqm_eq_update.sv``      100 %     89.3 %
-===========================  ========  ========
+===============================  ========  ========
+File                             Lines     Branches
+===============================  ========  ========
+``car/tqm_car_derot.sv``         100 %     83.3 %
+``car/tqm_car_fd.sv``            100 %     71.4 %
+``car/tqm_car_fd_norm.sv``       100 %     83.3 %
+``car/tqm_car_jump.sv``          100 %     87.5 %
+``car/tqm_car_pd.sv``            100 %     75.0 %
+``common/tqm_ram_1r1w.sv``       100 %     87.5 %
+``eq/tqm_eq_filter.sv``          100 %     83.3 %
+``eq/tqm_eq_update.sv``          100 %     89.3 %
+===============================  ========  ========
 
 The branch misses are saturation and clamp arms of the datapath that the CI
 cases never drive into. The figures come from ``make coverage`` on a clean
