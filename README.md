@@ -92,7 +92,8 @@ target that measured it. The floating-point receiver is
 (0e8ee3e), before the delay-line, band-edge, freeze and phase-jump changes.
 The bit-exact model of this revision, run on the same stimulus, gives the
 same error counts and lock times on every SER and MER case of that set.
-Figures marked (model) come from `make model-long` on this revision.
+Where a row says design and model, `make model-long` on this revision gave
+the same figure as the design.
 
 | Figure | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
