@@ -19,8 +19,9 @@ module tqm_agc_edge
   // Hold depths
   // ---------------------------------------------------------------------------
   localparam int unsigned ReadHold = 3;  // cycles 14 to 25
-  localparam int unsigned NextHold = 3;  // cycles 25 to 36
-  localparam int unsigned MetHold = 6;  // cycles 27 to 50
+  localparam int unsigned NextHold = 6;  // cycles 25 to 48
+  localparam int unsigned WrStage = (TAgcWr - TGate - 1) / 4;
+  localparam int unsigned MetStage = (TMet - TGate - 1) / 4;
 
   localparam int unsigned WordW = 2 * EdgeW;
   localparam int unsigned Digits = (EdgeW + 1) / 2;
@@ -157,7 +158,7 @@ module tqm_agc_edge
   end
 
   // ---------------------------------------------------------------------------
-  // Values for the write
+  // Values for the write and the metrics
   // ---------------------------------------------------------------------------
   band_t band_next_q[NextHold];
 
@@ -168,20 +169,7 @@ module tqm_agc_edge
     end
   end
 
-  assign band_wr = band_next_q[NextHold-1];
-
-  // ---------------------------------------------------------------------------
-  // Values for the metrics
-  // ---------------------------------------------------------------------------
-  band_t band_met_q[MetHold];
-
-  always_ff @(posedge clk) begin
-    if (live[TGate+2]) band_met_q[0] <= band_next_q[0];
-    for (int unsigned j = 1; j < MetHold; j++) begin
-      if (live[TGate+2+4*j]) band_met_q[j] <= band_met_q[j-1];
-    end
-  end
-
-  assign band_met = band_met_q[MetHold-1];
+  assign band_wr  = band_next_q[WrStage];
+  assign band_met = band_next_q[MetStage];
 
 endmodule
