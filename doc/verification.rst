@@ -150,6 +150,13 @@ the channel index, so adding a channel never changes the others.
    * - ``phase_jumps``
      - [symbol, degrees]
      - none
+   * - ``phase_jump_fraction``
+     - part of a symbol after the symbol instant at which each jump falls,
+       or ``"random"`` for a uniform draw per jump from a generator of its
+       own, so the other draws of the channel do not move. The jump is
+       placed on the nearest of the eight model samples per symbol, and the
+       fractions drawn are written to ``ch<c>.txt``
+     - 0
    * - ``level_steps``
      - [symbol, dB], a gain step of signal, noise and bursts together
      - none
@@ -247,6 +254,16 @@ Fs = 20 Msps, 256-QAM channels at 31.4 dB Es/N0, and the rates 5.056941 and
      - 16-QAM at 25 dB, 256-QAM at 5.36 and 1 MBd
      - 60,000
      - nine jumps of +90 or -90 degrees, 5,000 symbols apart from symbol 15,000
+   * - ``phase_jump_frac``
+     - 16-, 64- and 256-QAM at 5.06 to 6.95 MBd, 64- and 256-QAM at 1 MBd
+     - 60,000
+     - nine jumps of alternating sign, 5,000 symbols apart from symbol
+       15,000, each at a random fraction of a symbol
+   * - ``phase_jump_fa31``
+     - 16-, 64- and 256-QAM at 7 MBd, 64-QAM at 5.36 MBd, with 100 kHz
+       peak-to-peak FM
+     - 200,000
+     - no jump
 
 The bursts of the ``impulse`` case clip the input, as a real converter would,
 and the clipped rails are counted in ``ch<c>.txt``.
@@ -1008,6 +1025,14 @@ phase_jump_p90,    long   nine jumps of one sign on each channel
 phase_jump_m90
 phase_jump_fa      long   ``phase_jump_fa``, 200,000 symbols with residual FM
                           and no jump, false alarms printed
+jump_frac_ci       known  ``phase_jump_frac_ci``, +90 and -90 degrees at
+                          random fractions of a symbol at 16-, 64- and
+                          256-QAM and 31.4 dB, each reported with its
+                          direction
+phase_jump_frac    long   ``phase_jump_frac``, nine jumps of alternating sign
+                          on each channel
+phase_jump_fa31    long   ``phase_jump_fa31``, the false-alarm run at 16-,
+                          64- and 256-QAM and 31.4 dB
 level_step_ci      known  ``level_step``, +10 dB from -24 dBFS in acquisition
                           and once locked, channel locks and stays LOCKED
 hum_ci             known  ``hum_ci``, 6 % sine, triangle and square hum, MER

@@ -54,7 +54,7 @@ ECHO_PRESETS = {
 CHANNEL_KEYS = {
     "index", "qam", "rs_hz", "ppm", "fs_hz", "present_hz", "nsym", "rolloff", "esn0_db",
     "carrier_hz", "level_dbfs", "echo_preset", "echoes", "hum", "fm_pp_hz", "fm_phase_deg",
-    "impulses", "dropouts", "phase_jumps", "level_steps",
+    "impulses", "dropouts", "phase_jumps", "phase_jump_fraction", "level_steps",
 }
 
 
@@ -116,6 +116,9 @@ def check_channel(config):
         (0 < config["present_hz"] <= FS_MAX, "present_hz must be at most 20 Msps"),
         (0.0 < config["rolloff"] <= 1.0, "rolloff must be in (0, 1]"),
         (config["nsym"] > 0, "nsym must be positive"),
+        (config.get("phase_jump_fraction", 0.0) == "random"
+         or 0.0 <= config.get("phase_jump_fraction", 0.0) < 1.0,
+         "phase_jump_fraction must be \"random\" or in [0, 1)"),
     ]
     for ok, message in checks:
         if not ok:
@@ -135,6 +138,19 @@ def echo_list(config):
 # =============================================================================
 # Filters
 # =============================================================================
+
+def jump_fractions(config, seed):
+    """Part of a symbol after the symbol instant at which each phase jump falls.
+
+    The random fractions come from a generator of their own, so that adding
+    them moves none of the draws of the channel.
+    """
+    count = len(config["phase_jumps"])
+    if config.get("phase_jump_fraction", 0.0) != "random":
+        return [float(config.get("phase_jump_fraction", 0.0))] * count
+    rng = np.random.default_rng([seed, config["index"], 1])
+    return list(rng.uniform(0.0, 1.0, size=count))
+
 
 def rrc_pulse(t, rolloff):
     """Root-raised-cosine pulse at times t in symbols, peak near 1."""
@@ -241,7 +257,7 @@ def resample(x, start, step, jumps, count, table, offsets):
     return out
 
 
-def make_channel(config, rng, table, offsets):
+def make_channel(config, rng, table, offsets, fractions):
     """Run one channel through the model; returns samples, symbols and notes."""
     order = config["qam"]
     rs = config["rs_hz"]
@@ -281,7 +297,8 @@ def make_channel(config, rng, table, offsets):
                           rng.uniform(0.0, 2.0 * np.pi))
 
     # dropouts blank the signal, then restart at a new phase and timing
-    phase_steps = [(symbol_sample(k), np.deg2rad(deg)) for k, deg in config["phase_jumps"]]
+    phase_steps = [(symbol_sample(k + fraction), np.deg2rad(deg))
+                   for (k, deg), fraction in zip(config["phase_jumps"], fractions)]
     timing_jumps = []
     for start_symbol, length_us in config["dropouts"]:
         first = symbol_sample(start_symbol)
@@ -402,7 +419,10 @@ def generate(case_path, out_dir):
     clips = 0
     for config in sorted(channels, key=lambda item: item["index"]):
         rng = np.random.default_rng([seed, config["index"]])
-        samples, symbols, notes = make_channel(config, rng, table, offsets)
+        fractions = jump_fractions(config, seed)
+        samples, symbols, notes = make_channel(config, rng, table, offsets, fractions)
+        if "phase_jump_fraction" in config:
+            notes["phase_jump_fractions"] = " ".join(f"{value:.4f}" for value in fractions)
         write_channel(folder, config, samples, symbols, notes)
         lines.append(manifest_line(config, len(samples)))
         clips += notes["clips"]
