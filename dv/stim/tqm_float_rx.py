@@ -89,6 +89,12 @@ JUMP_AVERAGE   = 256
 JUMP_FACTOR    = 20.0       # energy of three symbols against the mean of one
 JUMP_WATCH     = 4
 JUMP_HOLD      = 16
+JUMP_RULE      = "burst"    # burst (three-symbol energy) or window (six-symbol energy)
+WINDOW_TAPS    = 7          # stored errors of the window rule, the centre is the fourth
+WINDOW_SPAN    = 6          # symbols in the energy sum
+WINDOW_FACTOR  = 26.0       # energy of six symbols against the mean of one
+WINDOW_WATCH   = 6
+WINDOW_KERNEL  = (1.0, -0.5, 0.25)  # odd kernel on the errors 1, 2 and 3 symbols off the centre
 
 
 # =============================================================================
@@ -296,7 +302,79 @@ class JumpDetector:
         return report
 
 
-def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=None):
+class WindowJumpDetector:
+    """Six-symbol error energy, with the direction from the centre decision.
+
+    The neighbours of the symbol nearest a jump carry that symbol's cross
+    terms turned by +90 or -90 degrees, whichever frame its decision took, so
+    the imaginary part of their odd difference against the centre decision
+    gives the direction. Errors and decisions are in units of half the point
+    spacing.
+    """
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.e = [0j] * WINDOW_TAPS
+        self.d = [0j] * 4
+        self.u = [0.0] * WINDOW_TAPS
+        self.magnitude = 0.0
+        self.peak = 0.0
+        self.watch = 0
+        self.hold = 0
+        self.fill = 0
+
+    def update(self, error, decision):
+        e = [error] + self.e[:-1]
+        d = [decision] + self.d[:-1]
+        u = [abs(error) ** 2] + self.u[:-1]
+        total = sum(u[:WINDOW_SPAN])
+        self.magnitude += (u[WINDOW_TAPS - 1] - self.magnitude) / JUMP_AVERAGE
+        self.fill = min(self.fill + 1, JUMP_ARM)
+        centre = WINDOW_TAPS // 2
+        difference = sum(weight * (e[centre - k] - e[centre + k])
+                         for k, weight in enumerate(WINDOW_KERNEL, start=1))
+        turn = (difference * d[centre].conjugate()).imag
+        report = None
+        if self.watch > 0:
+            if abs(turn) > abs(self.peak):
+                self.peak = turn
+            self.watch -= 1
+            if self.watch == 0:
+                report = 1 if self.peak > 0.0 else -1
+                self.hold = JUMP_HOLD
+        elif self.hold > 0:
+            self.hold -= 1
+        elif self.fill == JUMP_ARM and total > WINDOW_FACTOR * self.magnitude:
+            self.watch = WINDOW_WATCH
+            self.peak = turn
+        self.e, self.d, self.u = e, d, u
+        return report
+
+
+def set_jump_rule(rule):
+    global JUMP_RULE
+    JUMP_RULE = rule
+
+
+def jump_detector(rule):
+    return WindowJumpDetector() if rule == "window" else JumpDetector()
+
+
+def jump_update(detector, phase_error, y, decision, scale):
+    if isinstance(detector, WindowJumpDetector):
+        return detector.update((y - decision) * scale, decision * scale)
+    return detector.update(phase_error, abs(y - decision) ** 2)
+
+
+def jump_trace_add(trace, symbol, y, decision, phase_error, active):
+    """One symbol of the jump detector's inputs, for the jump study."""
+    trace.append((symbol, y, decision, phase_error, active))
+
+
+def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=None,
+            jump_rule=None):
     """Demodulate one channel; returns soft symbols and decisions on the odd grid.
 
     With acquire set, the carrier is found by the sweep and the frequency
@@ -335,7 +413,7 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=
     locked_gains = loop_gains(LOCKED_WT)
     fd = FrequencyDetector(slicer, order)
     sweep = Sweep()
-    jump = JumpDetector()
+    jump = jump_detector(jump_rule or JUMP_RULE)
     outer_ring = REDUCED_RING[order] / slicer.scale ** 2
     # the reduced detector matches the mean DD slope taken over all points
     outer = np.abs(slicer.points) ** 2 > outer_ring
@@ -492,7 +570,10 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=
                 theta += kp * phase_error + phase_integral
             jump_report = None
             if state == "LOCKED" and not freeze:
-                jump_report = jump.update(phase_error, abs(y - decision) ** 2)
+                jump_report = jump_update(jump, phase_error, y, decision, slicer.scale)
+            if log is not None and "jump_trace" in log:
+                jump_trace_add(log["jump_trace"], symbol, y, decision, phase_error,
+                               state == "LOCKED" and not freeze)
             if state != "LOCKED":
                 jump.reset()
         else:
@@ -722,7 +803,10 @@ def main():
     parser.add_argument("--jobs", type=int, default=1, help="channels run in parallel")
     parser.add_argument("--loss-db", type=float, default=LOSS_DB,
                         help="implementation loss allowed in the SER check")
+    parser.add_argument("--jump-rule", choices=("burst", "window"), default=JUMP_RULE,
+                        help="phase-jump detector rule in acquisition runs")
     args = parser.parse_args()
+    set_jump_rule(args.jump_rule)
 
     folder = pathlib.Path(args.folder)
     selected = [fields for fields in read_manifest(folder)
