@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import ast
 import multiprocessing
 import pathlib
 import sys
@@ -45,7 +46,7 @@ def jump_list(folder, channel):
         if " = " in line:
             key, value = line.split(" = ", 1)
             notes[key] = value
-    jumps = [tuple(pair) for pair in np.array(eval(notes.get("phase_jumps", "[]"))).reshape(-1, 2)]
+    jumps = [tuple(pair) for pair in np.array(ast.literal_eval(notes.get("phase_jumps", "[]"))).reshape(-1, 2)]
     fractions = [float(value) for value in notes.get("phase_jump_fractions", "").split()]
     fractions = fractions or [0.0] * len(jumps)
     return [(int(k), float(deg), f) for (k, deg), f in zip(jumps, fractions)]
