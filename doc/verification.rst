@@ -329,6 +329,16 @@ of 16 channels when LMS took over from CMA. The 24-tap matched filter leaves
 -34 dB of intersymbol interference at a roll-off of 0.12, which the FFE mostly
 removes. Without noise the receiver reaches an MER of 42 to 47 dB.
 
+With ``--acquire`` the carrier is found from a cold start under the lock
+sequencer. ``--fd`` selects its frequency detector: ``pair`` correlates
+consecutive outer symbols, ``gap`` pairs each outer symbol with the last one
+up to ``--fd-gap`` symbols back, and ``fixed`` runs the fixed-point rules of
+the Frequency Detector section of the recovery chapter, taken from
+``dv/stim/tqm_fd_fixed.py``. ``--aid-shift`` sets the aid shift of each
+constellation, and ``--rate-shift`` and ``--track-rate-shift`` add a
+frequency-rate term to the aid, which feeds the coarse mixer. The rate term
+is a study option and is not part of the specification.
+
 3.2 Measurements
 ----------------
 

@@ -11,6 +11,7 @@ import sys
 import numpy as np
 from scipy import signal
 
+from tqm_fd_fixed import FixedGapDetector
 from tqm_stim import rrc_pulse
 from tqm_theory import check_ser, constellation, ser
 
@@ -95,6 +96,28 @@ WINDOW_SPAN    = 6          # symbols in the energy sum
 WINDOW_FACTOR  = 26.0       # energy of six symbols against the mean of one
 WINDOW_WATCH   = 6
 WINDOW_KERNEL  = (1.0, -0.5, 0.25)  # odd kernel on the errors 1, 2 and 3 symbols off the centre
+
+# =============================================================================
+# Carrier detector, aid and offload
+# =============================================================================
+
+# Selected with --fd: "pair" is the detector on consecutive outer symbols,
+# "gap" pairs each outer symbol with the last one up to CARRIER["gap"] symbols
+# back, and "fixed" is the fixed-point sketch of the gap detector.
+CARRIER = {
+    "fd": "pair",
+    "gap": 4,
+    "fd_step": 16.0,        # gap detector, symbols per unit of gap weight
+    "aid_shift": None,      # aid shift per constellation, None keeps FLL_SHIFT
+    "rate_shift": None,     # frequency-rate term, None leaves it out
+    "track_rate_shift": None,
+    "lock_level": FD_LOCK_LEVEL,
+    "gate": FLL_GATE,
+    "coherence": FD_COHERENCE,
+    # points kept by the gap detector, mag2 in grid units from low to high
+    "band": {16: (14.0, 1e9), 32: (30.0, 1e9), 64: (66.0, 1e9), 128: (126.0, 1e9),
+             256: (282.0, 1e9)},
+}
 
 
 # =============================================================================
@@ -220,6 +243,93 @@ class FrequencyDetector:
         self.coherence += (product.real - self.coherence) / FD_COHERENCE
         self.run = min(self.run + 1, FD_RUN) if self.coherence > self.strength * FD_LOCK_LEVEL else 0
         return self.run == FD_RUN
+
+
+class GapFrequencyDetector:
+    """Fourth-power detector on each outer symbol and the last one before it.
+
+    A pair d symbols apart turns by 4 d times the carrier rotation, so the
+    estimate F is moved by the product less d F, which weights each pair by
+    its gap. Pairs more than `gap` symbols apart are dropped, because their
+    phase wraps within the +-2% that the sweep leaves.
+    """
+
+    def __init__(self, slicer, order, gap):
+        low, high = CARRIER["band"][order]
+        points = slicer.points
+        level = np.abs(points) ** 2 * slicer.scale ** 2
+        outer = (level > low) & (level < high)
+        self.low = low / slicer.scale ** 2
+        self.high = high / slicer.scale ** 2
+        share = float(np.mean(outer))
+        # line strength of one pair, and pair rate per symbol
+        self.pair = float(np.abs(np.mean(points[outer] ** 4)) ** 2)
+        self.gap = gap
+        probability = share * (1.0 - share) ** np.arange(gap)
+        self.rate = float(share * np.sum(probability))
+        mean_weight = float(share * np.sum(probability * np.arange(1, gap + 1)))
+        self.step = 1.0 / (CARRIER["fd_step"] * mean_weight)
+        self.strength = 1.0
+        self.reset()
+
+    def reset(self):
+        self.previous = 0.0
+        self.distance = 0
+        self.freq = 0.0
+        self.coherence = 0.0
+        self.run = 0
+
+    def update(self, y):
+        self.distance += 1
+        correlation = 0.0
+        if self.low < abs(y) ** 2 < self.high:
+            w = y ** 4
+            if self.distance <= self.gap and self.previous != 0.0:
+                product = w * np.conj(self.previous) / self.pair
+                detector = product.imag / (8.0 * np.pi)
+                self.freq += self.step * (detector - self.distance * self.freq)
+                correlation = product.real / self.rate
+            self.previous = w
+            self.distance = 0
+        self.coherence += (correlation - self.coherence) / CARRIER["coherence"]
+        self.run = min(self.run + 1, FD_RUN) if self.coherence > CARRIER["lock_level"] else 0
+        return self.run == FD_RUN
+
+
+def handover_margin(order):
+    return CARRIER.get("handover", {}).get(order, HANDOVER_MARGIN)
+
+
+def make_frequency_detector(slicer, order):
+    if CARRIER["fd"] == "gap":
+        return GapFrequencyDetector(slicer, order, CARRIER["gap"])
+    if CARRIER["fd"] == "fixed":
+        return FixedGapDetector(order)
+    return FrequencyDetector(slicer, order)
+
+
+def frequency_aid(fd, order, state, rate, phase_integral):
+    """Aid of ACQUIRE and the frequency-rate term; returns the integrator step,
+    the new rate and the rate step of the coarse frequency (cycles per symbol).
+
+    The rate term integrates the detector while the aid is on and the fine
+    frequency after it, and it feeds the coarse mixer, so that a frequency
+    ramp is followed without lag and the equalizer sees no frequency error.
+    """
+    shift = FLL_SHIFT[order] if CARRIER["aid_shift"] is None else CARRIER["aid_shift"][order]
+    step = 0.0
+    aid = state == "ACQUIRE" and fd.coherence < CARRIER["gate"] * fd.strength
+    if aid:
+        step = 2.0 * np.pi * fd.freq / 2.0 ** shift
+    if CARRIER["rate_shift"] is None:
+        return step, 0.0, 0.0
+    if aid:
+        rate += fd.freq / 2.0 ** CARRIER["rate_shift"]
+    elif state in ("ACQUIRE", "TRACK") and CARRIER["track_rate_shift"] is not None:
+        rate += phase_integral / (2.0 * np.pi) / 2.0 ** CARRIER["track_rate_shift"]
+    elif state not in ("ACQUIRE", "TRACK", "LOCKED", "WARM"):
+        rate = 0.0
+    return step, rate, rate
 
 
 class Sweep:
@@ -409,9 +519,11 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=
     lock_mer = LOCK_MER[order]
     save_mer = lock_mer + SAVE_MARGIN
     loss_err = 10.0 ** (-(lock_mer - LOSS_MARGIN) / 10.0)
-    gains = {"ACQUIRE": loop_gains(ACQUIRE_WT), "TRACK": loop_gains(TRACK_WT)}
+    acquire_wt = CARRIER.get("acquire_wt", {}).get(order, ACQUIRE_WT)
+    gains = {"ACQUIRE": loop_gains(acquire_wt), "TRACK": loop_gains(TRACK_WT)}
     locked_gains = loop_gains(LOCKED_WT)
-    fd = FrequencyDetector(slicer, order)
+    fd = make_frequency_detector(slicer, order)
+    rate = 0.0              # frequency-rate term, cycles per symbol squared
     sweep = Sweep()
     jump = jump_detector(jump_rule or JUMP_RULE)
     outer_ring = REDUCED_RING[order] / slicer.scale ** 2
@@ -546,16 +658,18 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=
             elif freeze:
                 if decision_directed:
                     phase_integral += slope
+                coarse += rate
                 theta += phase_integral
             else:
                 delta = phase_integral / 2.0 ** OFFLOAD_SHIFT
                 phase_integral -= delta
                 coarse += delta / (2.0 * np.pi)
-                if state == "ACQUIRE" and fd.coherence < FLL_GATE * fd.strength:
-                    # The detector frequency is too noisy at 128 and 256 to
-                    # hand over on, so the reduced loop alone settles once
-                    # the coherence is close to its clean value.
-                    phase_integral += 2.0 * np.pi * fd.freq / 2.0 ** FLL_SHIFT[order]
+                # The detector frequency is too noisy at 128 and 256 to hand
+                # over on, so the reduced loop alone settles once the
+                # coherence is close to its clean value.
+                aid_step, rate, coarse_step = frequency_aid(fd, order, state, rate, phase_integral)
+                phase_integral += aid_step
+                coarse += coarse_step
                 step = ki * phase_error
                 if decision_directed and state != "TRACK":
                     # The slope feedback makes the loop third order, to
@@ -613,7 +727,7 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=
             if state in ("OFF", "COLD"):
                 state = "ACQUIRE"
             elif state == "ACQUIRE":
-                if fd_lock and timer >= ACQUIRE_MIN and mer_db >= lock_mer - HANDOVER_MARGIN:
+                if fd_lock and timer >= ACQUIRE_MIN and mer_db >= lock_mer - handover_margin(order):
                     state = "TRACK"
                 elif sweep.expired():
                     # the loop frequency of this position must not carry over
@@ -651,7 +765,7 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=
                     timing_kp, timing_ki = TIMING_KP, TIMING_KI
                     timing_integral = 0.0
                     gain = 1.0
-                    theta = phase_integral = coarse = slope = 0.0
+                    theta = phase_integral = coarse = slope = rate = 0.0
                     fd.reset()
                     saved = None
                     armed = hangover = frozen = 0
@@ -805,8 +919,41 @@ def main():
                         help="implementation loss allowed in the SER check")
     parser.add_argument("--jump-rule", choices=("burst", "window"), default=JUMP_RULE,
                         help="phase-jump detector rule in acquisition runs")
+    parser.add_argument("--fd", choices=("pair", "gap", "fixed"), default=CARRIER["fd"],
+                        help="carrier frequency detector")
+    parser.add_argument("--fd-gap", type=int, default=CARRIER["gap"],
+                        help="longest pair of the gap detector, symbols")
+    parser.add_argument("--fd-step", type=float, default=CARRIER["fd_step"],
+                        help="time constant of the gap detector, symbols")
+    parser.add_argument("--aid-shift", type=int, nargs=5, metavar="SHIFT",
+                        help="aid shift for 16, 32, 64, 128 and 256-QAM")
+    parser.add_argument("--rate-shift", type=int, help="frequency-rate shift of the aid")
+    parser.add_argument("--track-rate-shift", type=int,
+                        help="frequency-rate shift on the fine frequency after the aid")
+    parser.add_argument("--acquire-wt-128", type=float,
+                        help="w_n T of the reduced loop in ACQUIRE at 128-QAM")
+    parser.add_argument("--handover-128", type=float,
+                        help="hand-over margin of 128-QAM below its lock MER, dB")
+    parser.add_argument("--cross-band", action="store_true",
+                        help="gap detector on a band of aligned points at 32 and 128-QAM")
+    parser.add_argument("--lock-level", type=float, default=CARRIER["lock_level"],
+                        help="coherence lock level, part of the clean value")
+    parser.add_argument("--gate", type=float, default=CARRIER["gate"],
+                        help="coherence, part of the clean value, that ends the aid")
     args = parser.parse_args()
     set_jump_rule(args.jump_rule)
+    CARRIER.update(fd=args.fd, gap=args.fd_gap, fd_step=args.fd_step,
+                   rate_shift=args.rate_shift, track_rate_shift=args.track_rate_shift,
+                   lock_level=args.lock_level, gate=args.gate)
+    if args.acquire_wt_128 is not None:
+        CARRIER["acquire_wt"] = {128: args.acquire_wt_128}
+    if args.handover_128 is not None:
+        CARRIER["handover"] = {128: args.handover_128}
+    if args.cross_band:
+        CARRIER["band"][32] = (14.0, 22.0)
+        CARRIER["band"][128] = (70.0, 78.0)
+    if args.aid_shift:
+        CARRIER["aid_shift"] = dict(zip((16, 32, 64, 128, 256), args.aid_shift))
 
     folder = pathlib.Path(args.folder)
     selected = [fields for fields in read_manifest(folder)
