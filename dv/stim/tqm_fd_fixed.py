@@ -115,6 +115,9 @@ class FixedGapDetector:
     def run(self):
         return self.N
 
+    def hold(self):
+        self.dist = 0
+
     def update(self, y):
         yi = int(round(y.real * self.scale))
         yq = int(round(y.imag * self.scale))

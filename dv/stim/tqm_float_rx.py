@@ -279,6 +279,11 @@ class GapFrequencyDetector:
         self.coherence = 0.0
         self.run = 0
 
+    def hold(self):
+        # no pair spans a freeze
+        self.distance = self.gap + 1
+        self.previous = 0.0
+
     def update(self, y):
         self.distance += 1
         correlation = 0.0
@@ -652,7 +657,12 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=
             kp, ki = gains.get(state, locked_gains)
             fd_lock = False
             if state == "ACQUIRE":
-                fd_lock = fd.run == FD_RUN if freeze else fd.update(y)
+                if freeze:
+                    fd_lock = fd.run == FD_RUN
+                    if hasattr(fd, "hold"):
+                        fd.hold()
+                else:
+                    fd_lock = fd.update(y)
             if state in ("OFF", "COLD"):
                 pass
             elif freeze:
