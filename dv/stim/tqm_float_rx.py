@@ -313,13 +313,14 @@ def make_frequency_detector(slicer, order):
     return FrequencyDetector(slicer, order)
 
 
-def frequency_aid(fd, order, state, rate, phase_integral):
+def frequency_aid(fd, order, state, rate, loop_step):
     """Aid of ACQUIRE and the frequency-rate term; returns the integrator step,
     the new rate and the rate step of the coarse frequency (cycles per symbol).
 
-    The rate term integrates the detector while the aid is on and the fine
-    frequency after it, and it feeds the coarse mixer, so that a frequency
-    ramp is followed without lag and the equalizer sees no frequency error.
+    The rate term integrates the detector while the aid is on, and the
+    integral step of the carrier loop (radians per symbol) after it or
+    throughout with rate_loop set. It feeds the coarse mixer, so that a
+    frequency ramp is followed without lag.
     """
     shift = FLL_SHIFT[order] if CARRIER["aid_shift"] is None else CARRIER["aid_shift"][order]
     step = 0.0
@@ -328,10 +329,10 @@ def frequency_aid(fd, order, state, rate, phase_integral):
         step = 2.0 * np.pi * fd.freq / 2.0 ** shift
     if CARRIER["rate_shift"] is None:
         return step, 0.0, 0.0
-    if aid:
+    if aid and not CARRIER.get("rate_loop"):
         rate += fd.freq / 2.0 ** CARRIER["rate_shift"]
     elif state in ("ACQUIRE", "TRACK") and CARRIER["track_rate_shift"] is not None:
-        rate += phase_integral / (2.0 * np.pi) / 2.0 ** CARRIER["track_rate_shift"]
+        rate += loop_step / (2.0 * np.pi) / 2.0 ** CARRIER["track_rate_shift"]
     elif state not in ("ACQUIRE", "TRACK", "LOCKED", "WARM"):
         rate = 0.0
     return step, rate, rate
@@ -677,7 +678,8 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=
                 # The detector frequency is too noisy at 128 and 256 to hand
                 # over on, so the reduced loop alone settles once the
                 # coherence is close to its clean value.
-                aid_step, rate, coarse_step = frequency_aid(fd, order, state, rate, phase_integral)
+                aid_step, rate, coarse_step = frequency_aid(fd, order, state, rate,
+                                                            ki * phase_error)
                 phase_integral += aid_step
                 coarse += coarse_step
                 step = ki * phase_error
