@@ -29,15 +29,15 @@ def rsq_table():
 RSQ = rsq_table()
 
 
-def constants(order):
+def constants(order, gap_max=GAP_MAX):
     """Per-constellation constants of the detector, from the constellation."""
     points = constellation(order)
     energy = float(np.mean(np.abs(points) ** 2))
     kept = np.abs(points) ** 2 > RING[order]
     share = float(np.mean(kept))
     pair = float(np.abs(np.mean(points[kept] ** 4)) ** 2) / energy ** 4
-    reach = share * (1 - (1 - share) ** GAP_MAX)
-    weight = share * sum(share * (1 - share) ** (g - 1) * g for g in range(1, GAP_MAX + 1))
+    reach = share * (1 - (1 - share) ** gap_max)
+    weight = share * sum(share * (1 - share) ** (g - 1) * g for g in range(1, gap_max + 1))
     return {
         "ring": RING[order],
         "threshold": round(RING[order] * 2 ** 24 / energy),
@@ -82,9 +82,10 @@ def msb(x):
 class FixedGapDetector:
     """Bit-level sketch of the detector rules of the recovery chapter."""
 
-    def __init__(self, order):
+    def __init__(self, order, gap_max=GAP_MAX):
         self.order = order
-        self.k = constants(order)
+        self.gap_max = gap_max
+        self.k = constants(order, gap_max)
         self.scale = math.sqrt(self.k["energy"]) * GRID_SCALE
         self.strength = 1.0
         self.reset()
@@ -139,7 +140,7 @@ class FixedGapDetector:
         wq = rsat(vi * vq, 12, 16) if kept else 0
 
         # pair with the last kept symbol
-        pair = kept and 1 <= self.dist <= GAP_MAX
+        pair = kept and 1 <= self.dist <= self.gap_max
         li, lq = self.wlast
         dn = rsat(wq * li - wi * lq, 12, 16) if pair else 0
         cn = rsat(wi * li + wq * lq, 12, 16) if pair else 0
@@ -170,6 +171,7 @@ class FixedGapDetector:
 def main():
     parser = argparse.ArgumentParser(description="fixed-point sketch of the gap detector")
     parser.add_argument("--table", action="store_true", help="print the constant table")
+    parser.add_argument("--gap", type=int, default=GAP_MAX, help="longest pair, symbols")
     parser.add_argument("--scale", action="store_true",
                         help="measure the detector scale on clean rotating symbols")
     args = parser.parse_args()
@@ -177,7 +179,7 @@ def main():
         print(f"{'M':>4} {'R_f':>4} {'T_f':>9} {'h_f':>4} {'m_f':>4} {'K_f':>7} "
               f"{'P_f':>7} {'Q_f':>7}")
         for order in (16, 32, 64, 128, 256):
-            k = constants(order)
+            k = constants(order, args.gap)
             print(f"{order:>4} {k['ring']:>4} {k['threshold']:>9} {k['gain']:>4} {k['step']:>4} "
                   f"{k['lock']:>7} {k['pair']:>7.3f} {k['reach']:>7.4f}")
     if args.scale:
@@ -187,7 +189,7 @@ def main():
             points = points / np.sqrt(np.mean(np.abs(points) ** 2))
             row = []
             for offset in (-0.02, -0.005, 0.005, 0.02):
-                detector = FixedGapDetector(order)
+                detector = FixedGapDetector(order, args.gap)
                 symbols = rng.choice(points, 40000)
                 rotation = np.exp(2j * np.pi * offset * np.arange(symbols.size))
                 estimates = []

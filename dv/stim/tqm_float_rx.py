@@ -309,7 +309,7 @@ def make_frequency_detector(slicer, order):
     if CARRIER["fd"] == "gap":
         return GapFrequencyDetector(slicer, order, CARRIER["gap"])
     if CARRIER["fd"] == "fixed":
-        return FixedGapDetector(order)
+        return FixedGapDetector(order, CARRIER["gap"])
     return FrequencyDetector(slicer, order)
 
 
