@@ -111,6 +111,7 @@ CARRIER = {
     "aid_shift": None,      # aid shift per constellation, None keeps FLL_SHIFT
     "rate_shift": None,     # frequency-rate term, None leaves it out
     "track_rate_shift": None,
+    "rate_loop": False,
     "lock_level": FD_LOCK_LEVEL,
     "gate": FLL_GATE,
     "coherence": FD_COHERENCE,
@@ -941,7 +942,9 @@ def main():
                         help="aid shift for 16, 32, 64, 128 and 256-QAM")
     parser.add_argument("--rate-shift", type=int, help="frequency-rate shift of the aid")
     parser.add_argument("--track-rate-shift", type=int,
-                        help="frequency-rate shift on the fine frequency after the aid")
+                        help="frequency-rate shift on the loop's integral step after the aid")
+    parser.add_argument("--rate-loop", action="store_true",
+                        help="rate term on the loop's integral step throughout ACQUIRE")
     parser.add_argument("--acquire-wt-128", type=float,
                         help="w_n T of the reduced loop in ACQUIRE at 128-QAM")
     parser.add_argument("--handover-128", type=float,
@@ -956,7 +959,7 @@ def main():
     set_jump_rule(args.jump_rule)
     CARRIER.update(fd=args.fd, gap=args.fd_gap, fd_step=args.fd_step,
                    rate_shift=args.rate_shift, track_rate_shift=args.track_rate_shift,
-                   lock_level=args.lock_level, gate=args.gate)
+                   lock_level=args.lock_level, gate=args.gate, rate_loop=args.rate_loop)
     if args.acquire_wt_128 is not None:
         CARRIER["acquire_wt"] = {128: args.acquire_wt_128}
     if args.handover_128 is not None:
