@@ -12,6 +12,12 @@ foreach name {TOP SDC FILE_LIST LIBS MACROS DONT_USE RESET THREADS OUT_DIR} {
   set $name $::env(SYNTH_$name)
 }
 
+# Endpoints within this slack of failing are listed in near.txt
+set near_slack 150
+if {[info exists ::env(SYNTH_NEAR_SLACK)]} {
+  set near_slack $::env(SYNTH_NEAR_SLACK)
+}
+
 # -----------------------------------------------------------------------------
 # File list reader
 # -----------------------------------------------------------------------------
@@ -84,12 +90,13 @@ synthesize
 
 file mkdir $OUT_DIR
 write_netlist $OUT_DIR/$TOP.v
-report_results                                            > $OUT_DIR/results.txt
-report_checks -path_count 20                              > $OUT_DIR/timing.txt
-report_checks -path_count 100000 -slack_max 0 -format end > $OUT_DIR/failing.txt
-report_cell_usage                                         > $OUT_DIR/cells.txt
-report_memories                                           > $OUT_DIR/memories.txt
-report_check_types -violators                             > $OUT_DIR/design_rules.txt
+report_results                                                      > $OUT_DIR/results.txt
+report_checks -path_count 20                                        > $OUT_DIR/timing.txt
+report_checks -path_count 100000 -slack_max 0 -format end           > $OUT_DIR/failing.txt
+report_checks -path_count 100000 -slack_max $near_slack -format end > $OUT_DIR/near.txt
+report_cell_usage                                                   > $OUT_DIR/cells.txt
+report_memories                                                     > $OUT_DIR/memories.txt
+report_check_types -violators                                       > $OUT_DIR/design_rules.txt
 
 puts [format "worst setup slack: %.1f ps" [worst_slack -max]]
 puts [format "cells: %d" [llength [get_cells -hierarchical *]]]
