@@ -42,7 +42,7 @@ module tqm_eq
   localparam int unsigned DescStore = desc_at(TCarry0 + 5 * SlotCycles);
   localparam int unsigned DescWr = desc_at(TEqWr);
   localparam int unsigned DescDOut = desc_at(TDOut);
-  localparam int unsigned DescCma = desc_at(TZOut + 2);
+  localparam int unsigned DescCma = desc_at(TZOut + 1);
 
   // ---------------------------------------------------------------------------
   // Slot valid per cycle

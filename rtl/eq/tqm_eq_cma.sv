@@ -50,20 +50,21 @@ module tqm_eq_cma
   // ---------------------------------------------------------------------------
   // Modulus deviation m = rsat(mag2(z) - R2, 12, 16)
   // ---------------------------------------------------------------------------
-  pair_t                    square_i_q;
-  pair_t                    square_q_q;
-  logic        [PowerW-1:0] power_q;
-  dev_w_t                   offset_q;
-  logic signed [ DataW-1:0] dev_q;
-  dev_w_t                   dev_full;
-  digits_t                  zi_digits;
-  digits_t                  zq_digits;
-  pair_t                    square_i;
-  pair_t                    square_q;
-  pair_t                    power_pair;
-  /* verilator lint_off UNUSEDSIGNAL */
-  word_t                    power_sum;
-  /* verilator lint_on UNUSEDSIGNAL */
+  pair_t                   square_i_q;
+  pair_t                   square_q_q;
+  dev_w_t                  offset_q;
+  word_t                   dev_sum_q;
+  logic signed [DataW-1:0] dev_q;
+  digits_t                 dev_digits_q;
+  dev_w_t                  dev_full;
+  logic signed [DataW-1:0] dev_next;
+  digits_t                 zi_digits;
+  digits_t                 zq_digits;
+  digits_t                 dev_digits;
+  pair_t                   square_i;
+  pair_t                   square_q;
+  pair_t                   dev_pair;
+  word_t                   dev_sum;
 
   // Squares in carry-save form
   tqm_booth #(
@@ -104,61 +105,66 @@ module tqm_eq_cma
       .carry (square_q.carry)
   );
 
+  // Power less R2, the subtrahend as ~offset + 1. The power stays below 2^31,
+  // so the sum of the squares needs no truncation before the subtract.
   tqm_csa #(
       .Width(DevW),
-      .Terms(4)
-  ) u_power_csa (
-      .terms({square_i_q, square_q_q}),
-      .sum  (power_pair.sum),
-      .carry(power_pair.carry)
+      .Terms(6)
+  ) u_dev_csa (
+      .terms({square_i_q, square_q_q, ~offset_q, DevW'(1)}),
+      .sum  (dev_pair.sum),
+      .carry(dev_pair.carry)
   );
 
   tqm_add_split #(
       .Width(DevW)
-  ) u_power_add (
-      .a       (power_pair.sum),
-      .b       (power_pair.carry),
+  ) u_dev_add (
+      .a       (dev_pair.sum),
+      .b       (dev_pair.carry),
       .carry_in(1'b0),
-      .sum     (power_sum)
+      .sum     (dev_sum)
+  );
+
+  // The deviation is recoded in its own stage, so that the products start
+  // from registered digits.
+  assign dev_full = $signed(dev_sum_q) >>> CmaMShift;
+  assign dev_next = sat_data(dev_full);
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_dev_digits (
+      .value (dev_next),
+      .negate(1'b0),
+      .digits(dev_digits)
   );
 
   // The rounding half is folded into R2, which is registered beside the
-  // power to keep the constellation decode off the subtract.
-  assign dev_full = ($signed({2'b00, power_q}) - offset_q) >>> CmaMShift;
-
+  // squares to keep the constellation decode off the subtract.
   always_ff @(posedge clk) begin
     if (square_valid) begin
       square_i_q <= square_i;
       square_q_q <= square_q;
+      offset_q   <= $signed((DevW)'(cma_r2(qam))) - DevW'(2 ** (CmaMShift - 1));
     end
-    if (power_valid) begin
-      power_q  <= PowerW'(power_sum);
-      offset_q <= $signed((DevW)'(cma_r2(qam))) - DevW'(2 ** (CmaMShift - 1));
+    if (power_valid) dev_sum_q <= dev_sum;
+    if (dev_valid) begin
+      dev_q        <= dev_next;
+      dev_digits_q <= dev_digits;
     end
-    if (dev_valid) dev_q <= sat_data(dev_full);
   end
 
   // ---------------------------------------------------------------------------
   // Error e = rsat(z m, 13, 16)
   // ---------------------------------------------------------------------------
-  pair_t              prod_i_q;
-  pair_t              prod_q_q;
-  logic    [MetW-1:0] dev_abs_q;
-  digits_t            dev_digits;
-  pair_t              prod_i;
-  pair_t              prod_q;
-  pair_t              err_i_pair;
-  pair_t              err_q_pair;
-  word_t              err_i_sum;
-  word_t              err_q_sum;
-
-  tqm_booth #(
-      .Width(DataW)
-  ) u_dev_digits (
-      .value (dev_q),
-      .negate(1'b0),
-      .digits(dev_digits)
-  );
+  pair_t            prod_i_q;
+  pair_t            prod_q_q;
+  logic  [MetW-1:0] dev_abs_q;
+  pair_t            prod_i;
+  pair_t            prod_q;
+  pair_t            err_i_pair;
+  pair_t            err_q_pair;
+  word_t            err_i_sum;
+  word_t            err_q_sum;
 
   tqm_mul_cs #(
       .XW    (DataW),
@@ -166,7 +172,7 @@ module tqm_eq_cma
       .Width (DevW)
   ) u_prod_i (
       .x     (z.i),
-      .digits(dev_digits),
+      .digits(dev_digits_q),
       .sum   (prod_i.sum),
       .carry (prod_i.carry)
   );
@@ -177,7 +183,7 @@ module tqm_eq_cma
       .Width (DevW)
   ) u_prod_q (
       .x     (z.q),
-      .digits(dev_digits),
+      .digits(dev_digits_q),
       .sum   (prod_q.sum),
       .carry (prod_q.carry)
   );
