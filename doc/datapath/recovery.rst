@@ -222,6 +222,27 @@ The block accepts a symbol every cycle at most and returns the next state,
 y at TY, it finishes at cycle 52, and the CAR write at TCarWr takes the next
 state in that cycle.
 
+The stages are listed below. A stage holds either the partial products of a
+multiply, taken from Booth digits recoded in the stage before, or one
+carry-propagate add with its limit, never both. A difference of two products
+is summed in one carry-save tree, with the subtracted product formed from
+digits whose signs are flipped.
+
+=====  ================================================================
+Stage  Work
+=====  ================================================================
+1      squares of y, gain products of the normalization, pending terms
+2      power and frequency averages, rounded normalization sums
+3      power error, lock count, shift and limit of u, digits of u
+4      trees of u.i^2 - u.q^2 and u.i u.q, power update
+5      adds and limits of v, digits of v, tree of mag2(u) - T_f, next
+       normalization
+6      trees of v.i^2 - v.q^2 and v.i v.q, add of the ring test
+7      adds and limits of w, digits of the stored ``wprev``
+8      trees of the correlation of w with ``wprev``
+9      adds and limits of dn and cn, next state
+=====  ================================================================
+
 Sweep Control
 ~~~~~~~~~~~~~
 

@@ -20,7 +20,6 @@ module tqm_car_fd
     output logic                     fd_lock
 );
 
-  localparam int unsigned ProdW = 32;
   localparam int unsigned WideW = 34;
   localparam int unsigned Mag2W = 2 * DataW + 1;
   localparam int unsigned Digits = (DataW + 1) / 2;
@@ -41,6 +40,13 @@ module tqm_car_fd
     if (value > WideW'(32767)) return 16'sh7fff;
     if (value < -WideW'(32768)) return 16'sh8000;
     return DataW'(value);
+  endfunction
+
+  // Flipping every sign negates the product
+  function automatic digits_t negate_digits(input digits_t digits);
+    digits_t flipped;
+    for (int d = 0; d < Digits; d++) flipped[d] = {~digits[d][2], digits[d][1:0]};
+    return flipped;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -158,12 +164,35 @@ module tqm_car_fd
       .carry (pf_carry)
   );
 
+  // Coherence average, the subtrahend as ~value + 1
+  logic [FdCohW-1:0] coh_sum;
+  logic [FdCohW-1:0] coh_carry;
+  logic [FdCohW-1:0] coh_next;
+
+  tqm_csa #(
+      .Width(FdCohW),
+      .Terms(3)
+  ) u_coh_csa (
+      .terms({state_in.coh, ~(state_in.coh >>> FdCohShift), FdCohW'(state_in.pcoh)}),
+      .sum  (coh_sum),
+      .carry(coh_carry)
+  );
+
+  tqm_add_split #(
+      .Width(FdCohW)
+  ) u_coh_add (
+      .a       (coh_sum),
+      .b       (coh_carry),
+      .carry_in(1'b1),
+      .sum     (coh_next)
+  );
+
   always_ff @(posedge clk) begin
     yy_i_q     <= yy_i;
     yy_q_q     <= yy_q;
     pf_sum_q   <= pf_sum;
     pf_carry_q <= pf_carry;
-    coh1_q     <= state_in.coh - (state_in.coh >>> FdCohShift) + FdCohW'(state_in.pcoh);
+    coh1_q     <= signed'(coh_next);
   end
 
   // ---------------------------------------------------------------------------
@@ -241,12 +270,22 @@ module tqm_car_fd
   // Stage 3: power error, lock count
   // ---------------------------------------------------------------------------
   logic signed [     Mag2W:0] pdiff3_q;
+  logic        [     Mag2W:0] pdiff;
   logic signed [ FdFreqW-1:0] freq3_q;
   logic signed [  FdCohW-1:0] coh3_q;
   logic        [FdCountW-1:0] count3_q;
 
+  tqm_add_split #(
+      .Width(Mag2W + 1)
+  ) u_pdiff_add (
+      .a       ({1'b0, m2y2_q}),
+      .b       (~(Mag2W + 1)'(state_q[2].power)),
+      .carry_in(1'b1),
+      .sum     (pdiff)
+  );
+
   always_ff @(posedge clk) begin
-    pdiff3_q <= $signed({1'b0, m2y2_q}) - $signed((Mag2W + 1)'(state_q[2].power));
+    pdiff3_q <= signed'(pdiff);
     freq3_q  <= freq2_q;
     coh3_q   <= coh2_q;
     if (!hit2_q) count3_q <= '0;
@@ -255,51 +294,50 @@ module tqm_car_fd
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: products of u, power update
+  // Stage 4: sums of the products of u, power update
   // ---------------------------------------------------------------------------
-  pair_t                      uii4_q;
-  pair_t                      uqq4_q;
-  pair_t                      uiq4_q;
+  pair_t                      vi4_q;
+  pair_t                      vq4_q;
+  cplx_t                      u4_q;
+  digits_t                    u_i_digits4_q;
+  digits_t                    u_q_digits4_q;
   logic        [FdPowerW-1:0] power4_q;
   logic signed [ FdFreqW-1:0] freq4_q;
   logic signed [  FdCohW-1:0] coh4_q;
   logic        [FdCountW-1:0] count4_q;
 
-  pair_t                      uii4;
-  pair_t                      uqq4;
-  pair_t                      uiq4;
+  digits_t                    u_q_neg_digits;
+  pair_t                      vi4;
+  pair_t                      vq4;
 
-  tqm_mul_cs #(
-      .XW    (DataW),
-      .Digits(Digits),
-      .Width (WideW)
-  ) u_uii4 (
-      .x     (u3_q.i),
-      .digits(u_i_digits_q),
-      .sum   (uii4.sum),
-      .carry (uii4.carry)
+  // Each product and its rounding half go into one tree. A subtracted
+  // product takes its digits with every sign flipped.
+  assign u_q_neg_digits = negate_digits(u_q_digits_q);
+
+  tqm_dot_cs #(
+      .XW      (DataW),
+      .Digits  (Digits),
+      .Width   (WideW),
+      .Products(2)
+  ) u_vi4 (
+      .x     ({u3_q.i, u3_q.q}),
+      .digits({u_i_digits_q, u_q_neg_digits}),
+      .addend(WideW'(1 << 11)),
+      .sum   (vi4.sum),
+      .carry (vi4.carry)
   );
 
-  tqm_mul_cs #(
-      .XW    (DataW),
-      .Digits(Digits),
-      .Width (WideW)
-  ) u_uqq4 (
-      .x     (u3_q.q),
-      .digits(u_q_digits_q),
-      .sum   (uqq4.sum),
-      .carry (uqq4.carry)
-  );
-
-  tqm_mul_cs #(
-      .XW    (DataW),
-      .Digits(Digits),
-      .Width (WideW)
-  ) u_uiq4 (
+  tqm_dot_cs #(
+      .XW      (DataW),
+      .Digits  (Digits),
+      .Width   (WideW),
+      .Products(1)
+  ) u_vq4 (
       .x     (u3_q.i),
       .digits(u_q_digits_q),
-      .sum   (uiq4.sum),
-      .carry (uiq4.carry)
+      .addend(WideW'(1 << 10)),
+      .sum   (vq4.sum),
+      .carry (vq4.carry)
   );
 
   // The updated power stays within 32 bits
@@ -317,89 +355,92 @@ module tqm_car_fd
   );
 
   always_ff @(posedge clk) begin
-    uii4_q   <= uii4;
-    uqq4_q   <= uqq4;
-    uiq4_q   <= uiq4;
+    vi4_q    <= vi4;
+    vq4_q    <= vq4;
+    u4_q     <= u3_q;
     power4_q <= power_sum[FdPowerW-1:0];
     freq4_q  <= freq3_q;
     coh4_q   <= coh3_q;
     count4_q <= count3_q;
   end
 
-  // ---------------------------------------------------------------------------
-  // Stage 5: square of u, next normalization
-  // ---------------------------------------------------------------------------
-  cplx_t                v5_q;
-  logic  [     ProdW:0] m2u5_q;
-  logic  [ FdGainW-1:0] gain5_q;
-  logic  [FdShiftW-1:0] shift5_q;
+  // The ring test takes its own copy of u, so that its tree waits a stage
+  always_ff @(posedge clk) begin
+    u_i_digits4_q <= u_i_digits_q;
+    u_q_digits4_q <= u_q_digits_q;
+  end
 
-  pair_t                vi_pair;
-  pair_t                vq_pair;
-  pair_t                m2u_pair;
-  word_t                vi_sum;
-  word_t                vq_sum;
-  // The sum of two squares stays below 2^32
-  /* verilator lint_off UNUSEDSIGNAL */
-  word_t                m2u_sum;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic  [         4:0] lead;
-  logic  [         3:0] frac;
-  logic  [FdPowerW+3:0] power_ext;
+  // ---------------------------------------------------------------------------
+  // Stage 5: square of u and its digits, next normalization
+  // ---------------------------------------------------------------------------
+  cplx_t                  v5_q;
+  digits_t                v_i_digits5_q;
+  digits_t                v_q_digits5_q;
+  pair_t                  ring5_q;
+  logic    [ FdGainW-1:0] gain5_q;
+  logic    [FdShiftW-1:0] shift5_q;
 
-  // Rounded difference, the subtrahend as ~sum + ~carry + 2
-  tqm_csa #(
-      .Width(WideW),
-      .Terms(5)
-  ) u_vi_csa (
-      .terms({uii4_q, ~uqq4_q.sum, ~uqq4_q.carry, WideW'((1 << 11) + 2)}),
-      .sum  (vi_pair.sum),
-      .carry(vi_pair.carry)
-  );
+  cplx_t                  v5;
+  digits_t                v_i_digits;
+  digits_t                v_q_digits;
+  word_t                  vi_sum;
+  word_t                  vq_sum;
+  pair_t                  ring5;
+  logic    [         4:0] lead;
+  logic    [         3:0] frac;
+  logic    [FdPowerW+3:0] power_ext;
 
   tqm_add_split #(
       .Width(WideW)
   ) u_vi_add (
-      .a       (vi_pair.sum),
-      .b       (vi_pair.carry),
+      .a       (vi4_q.sum),
+      .b       (vi4_q.carry),
       .carry_in(1'b0),
       .sum     (vi_sum)
-  );
-
-  tqm_csa #(
-      .Width(WideW),
-      .Terms(3)
-  ) u_vq_csa (
-      .terms({uiq4_q, WideW'(1 << 10)}),
-      .sum  (vq_pair.sum),
-      .carry(vq_pair.carry)
   );
 
   tqm_add_split #(
       .Width(WideW)
   ) u_vq_add (
-      .a       (vq_pair.sum),
-      .b       (vq_pair.carry),
+      .a       (vq4_q.sum),
+      .b       (vq4_q.carry),
       .carry_in(1'b0),
       .sum     (vq_sum)
   );
 
-  tqm_csa #(
-      .Width(WideW),
-      .Terms(4)
-  ) u_m2u_csa (
-      .terms({uii4_q, uqq4_q}),
-      .sum  (m2u_pair.sum),
-      .carry(m2u_pair.carry)
+  // Ring test mag2(u) >= T_f as the sign of mag2(u) - T_f, which cannot
+  // overflow because mag2(u) stays below 2^31
+  tqm_dot_cs #(
+      .XW      (DataW),
+      .Digits  (Digits),
+      .Width   (WideW),
+      .Products(2)
+  ) u_ring5 (
+      .x     ({u4_q.i, u4_q.q}),
+      .digits({u_i_digits4_q, u_q_digits4_q}),
+      .addend(-WideW'(fd_ring(qam_q[4]))),
+      .sum   (ring5.sum),
+      .carry (ring5.carry)
   );
 
-  tqm_add_split #(
-      .Width(WideW)
-  ) u_m2u_add (
-      .a       (m2u_pair.sum),
-      .b       (m2u_pair.carry),
-      .carry_in(1'b0),
-      .sum     (m2u_sum)
+  assign v5.i = sat16($signed(vi_sum) >>> 12);
+  assign v5.q = sat16($signed(vq_sum) >>> 11);
+
+  // v is recoded here, so that stage 6 starts from registered digits
+  tqm_booth #(
+      .Width(DataW)
+  ) u_v_i_digits (
+      .value (v5.i),
+      .negate(1'b0),
+      .digits(v_i_digits)
+  );
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_v_q_digits (
+      .value (v5.q),
+      .negate(1'b0),
+      .digits(v_q_digits)
   );
 
   always_comb begin
@@ -412,123 +453,92 @@ module tqm_car_fd
   end
 
   always_ff @(posedge clk) begin
-    v5_q.i   <= sat16($signed(vi_sum) >>> 12);
-    v5_q.q   <= sat16($signed(vq_sum) >>> 11);
-    m2u5_q   <= m2u_sum[ProdW:0];
+    v5_q          <= v5;
+    v_i_digits5_q <= v_i_digits;
+    v_q_digits5_q <= v_q_digits;
+    ring5_q       <= ring5;
+  end
+
+  always_ff @(posedge clk) begin
     gain5_q  <= fd_rsqrt(lead[0], frac);
     shift5_q <= FdShiftW'(lead[4:1]) + FdShiftW'(FdNormBase);
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 6: fourth-power products, ring test
+  // Stage 6: sums of the fourth-power products, ring test
   // ---------------------------------------------------------------------------
-  pair_t   vii6_q;
-  pair_t   vqq6_q;
-  pair_t   viq6_q;
+  pair_t   wi6_q;
+  pair_t   wq6_q;
   logic    outer6_q;
-  digits_t v_i_digits;
-  digits_t v_q_digits;
-  pair_t   vii6;
-  pair_t   vqq6;
-  pair_t   viq6;
+  word_t   ring_sum;
+  digits_t v_q_neg_digits;
+  pair_t   wi6;
+  pair_t   wq6;
 
-  tqm_booth #(
-      .Width(DataW)
-  ) u_v_i_digits (
-      .value (v5_q.i),
-      .negate(1'b0),
-      .digits(v_i_digits)
+  assign v_q_neg_digits = negate_digits(v_q_digits5_q);
+
+  tqm_dot_cs #(
+      .XW      (DataW),
+      .Digits  (Digits),
+      .Width   (WideW),
+      .Products(2)
+  ) u_wi6 (
+      .x     ({v5_q.i, v5_q.q}),
+      .digits({v_i_digits5_q, v_q_neg_digits}),
+      .addend(WideW'(1 << 12)),
+      .sum   (wi6.sum),
+      .carry (wi6.carry)
   );
 
-  tqm_booth #(
-      .Width(DataW)
-  ) u_v_q_digits (
-      .value (v5_q.q),
-      .negate(1'b0),
-      .digits(v_q_digits)
-  );
-
-  tqm_mul_cs #(
-      .XW    (DataW),
-      .Digits(Digits),
-      .Width (WideW)
-  ) u_vii6 (
+  tqm_dot_cs #(
+      .XW      (DataW),
+      .Digits  (Digits),
+      .Width   (WideW),
+      .Products(1)
+  ) u_wq6 (
       .x     (v5_q.i),
-      .digits(v_i_digits),
-      .sum   (vii6.sum),
-      .carry (vii6.carry)
+      .digits(v_q_digits5_q),
+      .addend(WideW'(1 << 11)),
+      .sum   (wq6.sum),
+      .carry (wq6.carry)
   );
 
-  tqm_mul_cs #(
-      .XW    (DataW),
-      .Digits(Digits),
-      .Width (WideW)
-  ) u_vqq6 (
-      .x     (v5_q.q),
-      .digits(v_q_digits),
-      .sum   (vqq6.sum),
-      .carry (vqq6.carry)
-  );
-
-  tqm_mul_cs #(
-      .XW    (DataW),
-      .Digits(Digits),
-      .Width (WideW)
-  ) u_viq6 (
-      .x     (v5_q.i),
-      .digits(v_q_digits),
-      .sum   (viq6.sum),
-      .carry (viq6.carry)
+  tqm_add_split #(
+      .Width(WideW)
+  ) u_ring_add (
+      .a       (ring5_q.sum),
+      .b       (ring5_q.carry),
+      .carry_in(1'b0),
+      .sum     (ring_sum)
   );
 
   always_ff @(posedge clk) begin
-    vii6_q   <= vii6;
-    vqq6_q   <= vqq6;
-    viq6_q   <= viq6;
-    outer6_q <= m2u5_q >= (ProdW + 1)'(fd_ring(qam_q[5]));
+    wi6_q    <= wi6;
+    wq6_q    <= wq6;
+    outer6_q <= !ring_sum[WideW-1];
   end
 
   // ---------------------------------------------------------------------------
   // Stage 7: fourth power of the outer points
   // ---------------------------------------------------------------------------
   cplx_t w7_q;
-  pair_t wi_pair;
-  pair_t wq_pair;
   word_t wi_sum;
   word_t wq_sum;
-
-  tqm_csa #(
-      .Width(WideW),
-      .Terms(5)
-  ) u_wi_csa (
-      .terms({vii6_q, ~vqq6_q.sum, ~vqq6_q.carry, WideW'((1 << 12) + 2)}),
-      .sum  (wi_pair.sum),
-      .carry(wi_pair.carry)
-  );
 
   tqm_add_split #(
       .Width(WideW)
   ) u_wi_add (
-      .a       (wi_pair.sum),
-      .b       (wi_pair.carry),
+      .a       (wi6_q.sum),
+      .b       (wi6_q.carry),
       .carry_in(1'b0),
       .sum     (wi_sum)
-  );
-
-  tqm_csa #(
-      .Width(WideW),
-      .Terms(3)
-  ) u_wq_csa (
-      .terms({viq6_q, WideW'(1 << 11)}),
-      .sum  (wq_pair.sum),
-      .carry(wq_pair.carry)
   );
 
   tqm_add_split #(
       .Width(WideW)
   ) u_wq_add (
-      .a       (wq_pair.sum),
-      .b       (wq_pair.carry),
+      .a       (wq6_q.sum),
+      .b       (wq6_q.carry),
       .carry_in(1'b0),
       .sum     (wq_sum)
   );
@@ -545,18 +555,17 @@ module tqm_car_fd
   // ---------------------------------------------------------------------------
   // Stage 8: correlation with the previous symbol
   // ---------------------------------------------------------------------------
+  localparam word_t CorrHalf = WideW'(1) << 11;
+
   digits_t wprev_i_digits;
   digits_t wprev_q_digits;
   digits_t wprev_i_digits_q;
   digits_t wprev_q_digits_q;
-  pair_t   qi8;
-  pair_t   iq8;
-  pair_t   ii8;
-  pair_t   qq8;
-  pair_t   qi8_q;
-  pair_t   iq8_q;
-  pair_t   ii8_q;
-  pair_t   qq8_q;
+  digits_t wprev_q_neg_digits;
+  pair_t   pfreq8;
+  pair_t   pcoh8;
+  pair_t   pfreq8_q;
+  pair_t   pcoh8_q;
   cplx_t   w8_q;
 
   // The stored sample is recoded in stage 7, so that w only enters the rows
@@ -581,56 +590,39 @@ module tqm_car_fd
     wprev_q_digits_q <= wprev_q_digits;
   end
 
-  tqm_mul_cs #(
-      .XW    (DataW),
-      .Digits(Digits),
-      .Width (WideW)
-  ) u_qi8 (
-      .x     (w7_q.q),
-      .digits(wprev_i_digits_q),
-      .sum   (qi8.sum),
-      .carry (qi8.carry)
+  assign wprev_q_neg_digits = negate_digits(wprev_q_digits_q);
+
+  // Correlation sums with the rounding half
+  tqm_dot_cs #(
+      .XW      (DataW),
+      .Digits  (Digits),
+      .Width   (WideW),
+      .Products(2)
+  ) u_pfreq8 (
+      .x     ({w7_q.q, w7_q.i}),
+      .digits({wprev_i_digits_q, wprev_q_neg_digits}),
+      .addend(CorrHalf),
+      .sum   (pfreq8.sum),
+      .carry (pfreq8.carry)
   );
 
-  tqm_mul_cs #(
-      .XW    (DataW),
-      .Digits(Digits),
-      .Width (WideW)
-  ) u_iq8 (
-      .x     (w7_q.i),
-      .digits(wprev_q_digits_q),
-      .sum   (iq8.sum),
-      .carry (iq8.carry)
-  );
-
-  tqm_mul_cs #(
-      .XW    (DataW),
-      .Digits(Digits),
-      .Width (WideW)
-  ) u_ii8 (
-      .x     (w7_q.i),
-      .digits(wprev_i_digits_q),
-      .sum   (ii8.sum),
-      .carry (ii8.carry)
-  );
-
-  tqm_mul_cs #(
-      .XW    (DataW),
-      .Digits(Digits),
-      .Width (WideW)
-  ) u_qq8 (
-      .x     (w7_q.q),
-      .digits(wprev_q_digits_q),
-      .sum   (qq8.sum),
-      .carry (qq8.carry)
+  tqm_dot_cs #(
+      .XW      (DataW),
+      .Digits  (Digits),
+      .Width   (WideW),
+      .Products(2)
+  ) u_pcoh8 (
+      .x     ({w7_q.i, w7_q.q}),
+      .digits({wprev_i_digits_q, wprev_q_digits_q}),
+      .addend(CorrHalf),
+      .sum   (pcoh8.sum),
+      .carry (pcoh8.carry)
   );
 
   always_ff @(posedge clk) begin
-    qi8_q <= qi8;
-    iq8_q <= iq8;
-    ii8_q <= ii8;
-    qq8_q <= qq8;
-    w8_q  <= w7_q;
+    pfreq8_q <= pfreq8;
+    pcoh8_q  <= pcoh8;
+    w8_q     <= w7_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -666,46 +658,23 @@ module tqm_car_fd
     end
   end
 
-  // Correlation sums with the rounding half, the subtrahend as ~sum + ~carry + 2
-  localparam word_t CorrHalf = WideW'(1) << 11;
-
-  pair_t pfreq_pair;
-  pair_t pcoh_pair;
   word_t pfreq_sum;
   word_t pcoh_sum;
-
-  tqm_csa #(
-      .Width(WideW),
-      .Terms(5)
-  ) u_pfreq_csa (
-      .terms({qi8_q, ~iq8_q.sum, ~iq8_q.carry, CorrHalf + WideW'(2)}),
-      .sum  (pfreq_pair.sum),
-      .carry(pfreq_pair.carry)
-  );
 
   tqm_add_split #(
       .Width(WideW)
   ) u_pfreq_add (
-      .a       (pfreq_pair.sum),
-      .b       (pfreq_pair.carry),
+      .a       (pfreq8_q.sum),
+      .b       (pfreq8_q.carry),
       .carry_in(1'b0),
       .sum     (pfreq_sum)
-  );
-
-  tqm_csa #(
-      .Width(WideW),
-      .Terms(5)
-  ) u_pcoh_csa (
-      .terms({ii8_q, qq8_q, CorrHalf}),
-      .sum  (pcoh_pair.sum),
-      .carry(pcoh_pair.carry)
   );
 
   tqm_add_split #(
       .Width(WideW)
   ) u_pcoh_add (
-      .a       (pcoh_pair.sum),
-      .b       (pcoh_pair.carry),
+      .a       (pcoh8_q.sum),
+      .b       (pcoh8_q.carry),
       .carry_in(1'b0),
       .sum     (pcoh_sum)
   );
