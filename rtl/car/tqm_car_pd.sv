@@ -28,13 +28,20 @@ module tqm_car_pd
   localparam int unsigned Digits = (DataW + 1) / 2;
   localparam int unsigned SquareW = Mag2W + 1;
   localparam int unsigned GainDigits = FdGainW / 2 + 1;
+  localparam int unsigned DecDigits = (DecW + 1) / 2;
 
   typedef logic [SquareW-1:0] word_t;
+  typedef logic [DdW-1:0] dd_word_t;
 
   typedef struct packed {
     word_t sum;
     word_t carry;
   } pair_t;
+
+  typedef struct packed {
+    dd_word_t sum;
+    dd_word_t carry;
+  } dd_pair_t;
 
   // ---------------------------------------------------------------------------
   // Radius and sign terms, from y alone
@@ -126,12 +133,45 @@ module tqm_car_pd
   // ---------------------------------------------------------------------------
   // Detector products
   // ---------------------------------------------------------------------------
-  logic signed [   DdProdW-1:0]      qa_q;
-  logic signed [   DdProdW-1:0]      ia_q;
-  logic        [GainDigits-1:0][2:0] gain_digits;
-  pair_t                             fd_prod;
-  pair_t                             fd_prod_q;
-  logic                              outer_q;
+  logic     [ DecDigits-1:0][2:0] dec_i_digits;
+  logic     [ DecDigits-1:0][2:0] dec_q_neg_digits;
+  dd_pair_t                       dd_pair;
+  dd_pair_t                       dd_pair_q;
+  logic     [GainDigits-1:0][2:0] gain_digits;
+  pair_t                          fd_prod;
+  pair_t                          fd_prod_q;
+  logic                           outer_q;
+
+  // Decision-directed term y.q a.i - y.i a.q with its rounding half, in
+  // carry-save form
+  tqm_booth #(
+      .Width(DecW)
+  ) u_dec_i_digits (
+      .value (dec.i),
+      .negate(1'b0),
+      .digits(dec_i_digits)
+  );
+
+  tqm_booth #(
+      .Width(DecW)
+  ) u_dec_q_neg_digits (
+      .value (dec.q),
+      .negate(1'b1),
+      .digits(dec_q_neg_digits)
+  );
+
+  tqm_dot_cs #(
+      .XW      (DataW),
+      .Digits  (DecDigits),
+      .Width   (DdW),
+      .Products(2)
+  ) u_dd (
+      .x     ({y2_q.q, y2_q.i}),
+      .digits({dec_i_digits, dec_q_neg_digits}),
+      .addend(DdRound),
+      .sum   (dd_pair.sum),
+      .carry (dd_pair.carry)
+  );
 
   // Gain product in carry-save form
   tqm_booth #(
@@ -157,8 +197,7 @@ module tqm_car_pd
   // scaling stage, to keep them off the multiplier path.
   always_ff @(posedge clk) begin
     if (dec_valid) begin
-      qa_q      <= y2_q.q * dec.i;
-      ia_q      <= y2_q.i * dec.q;
+      dd_pair_q <= dd_pair;
       fd_prod_q <= fd_prod;
       outer_q   <= mag2_q > ((Mag2W + 1)'(fd_radius(qam)) << (2 * GridShift));
     end
@@ -177,13 +216,23 @@ module tqm_car_pd
   logic signed [FdProdW-1:0] fd;
   logic [3*SquareW-1:0] fd_terms;
   pair_t fd_pair;
+  logic [DdW-1:0] dd_sum;
   /* verilator lint_off UNUSEDSIGNAL */
   word_t fd_sum;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign dd       = DdW'(qa_q) - DdW'(ia_q) + DdRound;
+  assign dd       = signed'(dd_sum);
   assign fd_terms = {outer_q ? fd_prod_q : '0, word_t'(FdRound)};
   assign fd       = fd_sum[FdProdW-1:0];
+
+  tqm_add_split #(
+      .Width(DdW)
+  ) u_dd_add (
+      .a       (dd_pair_q.sum),
+      .b       (dd_pair_q.carry),
+      .carry_in(1'b0),
+      .sum     (dd_sum)
+  );
 
   tqm_csa #(
       .Width(SquareW),
