@@ -20,6 +20,8 @@ module tqm_slc_cross
   logic                   corner128;
   logic signed [ DataW:0] diff;
   logic signed [ DataW:0] sum;
+  logic        [ DataW:0] diff_word;
+  logic        [ DataW:0] sum_word;
   logic                   i_larger;
   logic                   equal;
   logic                   move_q;
@@ -50,8 +52,28 @@ module tqm_slc_cross
   // signs, which avoids forming the magnitudes.
   assign neg_i = y.i[DataW-1];
   assign neg_q = y.q[DataW-1];
-  assign diff = (DataW + 1)'(y.i) - (DataW + 1)'(y.q);
-  assign sum = (DataW + 1)'(y.i) + (DataW + 1)'(y.q);
+
+  // Split adders keep the carry chains off the decision path
+  tqm_add_split #(
+      .Width(DataW + 1)
+  ) u_diff_add (
+      .a       ({y.i[DataW-1], y.i}),
+      .b       (~{y.q[DataW-1], y.q}),
+      .carry_in(1'b1),
+      .sum     (diff_word)
+  );
+
+  tqm_add_split #(
+      .Width(DataW + 1)
+  ) u_sum_add (
+      .a       ({y.i[DataW-1], y.i}),
+      .b       ({y.q[DataW-1], y.q}),
+      .carry_in(1'b0),
+      .sum     (sum_word)
+  );
+
+  assign diff = signed'(diff_word);
+  assign sum  = signed'(sum_word);
 
   always_comb begin
     case ({
