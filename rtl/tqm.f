@@ -42,6 +42,7 @@ rtl/common/tqm_csa.sv
 rtl/common/tqm_mul_cs.sv
 rtl/common/tqm_dot_cs.sv
 rtl/common/tqm_add_split.sv
+rtl/common/tqm_add_wide.sv
 
 // Memories
 rtl/common/tqm_ram_sp.sv
