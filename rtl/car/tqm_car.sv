@@ -31,6 +31,7 @@ module tqm_car
   localparam int unsigned TFdTerm = TLoad + 1;
   localparam int unsigned TSweepOut = TLoad + LSweep;
   localparam int unsigned TBase = TInteg + 2;
+  localparam int unsigned DataDigits = (DataW + 1) / 2;
   localparam int unsigned TMixRound = TCoarseUp + 1;
   localparam int unsigned TMix = TCoarseUp + 2;
   localparam int unsigned TPd = TSlc + 2;
@@ -469,22 +470,25 @@ module tqm_car
   // ---------------------------------------------------------------------------
   // Derotation and error rotation
   // ---------------------------------------------------------------------------
-  cplx_t y_data;
-
+  cplx_t                       y_data;
+  logic  [DataDigits-1:0][2:0] y_i_digits;
+  logic  [DataDigits-1:0][2:0] y_q_digits;
 
   tqm_car_derot u_derot (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .phi_valid(at_cycle(TPhi, phase_q)),
-      .phi      (stage_q[SPhi].ctx.phi),
-      .eq_valid (eqout.valid),
-      .ffe      (eqout.ffe),
-      .dfe      (eqout.dfe),
-      .err_valid(slc.valid),
-      .err      (slc.res.err),
-      .y_q      (y_data),
-      .err_ffe_q(err.ffe),
-      .err_dfe_q(err.dfe)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .phi_valid   (at_cycle(TPhi, phase_q)),
+      .phi         (stage_q[SPhi].ctx.phi),
+      .eq_valid    (eqout.valid),
+      .ffe         (eqout.ffe),
+      .dfe         (eqout.dfe),
+      .err_valid   (slc.valid),
+      .err         (slc.res.err),
+      .y_q         (y_data),
+      .y_i_digits_q(y_i_digits),
+      .y_q_digits_q(y_q_digits),
+      .err_ffe_q   (err.ffe),
+      .err_dfe_q   (err.dfe)
   );
 
   assign y.valid   = stage_q[SY].valid && at_cycle(TY, phase_q);
@@ -500,14 +504,16 @@ module tqm_car
   logic [PhaseAccW-1:0] phi1_q;
 
   tqm_car_pd u_pd (
-      .clk      (clk),
-      .y_valid  (y.valid),
-      .y        (y_data),
-      .dec_valid(slc.valid),
-      .dec      (slc.res.dec),
-      .mode     (stage_q[SSlc].mode),
-      .qam      (stage_q[SSlc].qam),
-      .pd_q     (pd_q)
+      .clk       (clk),
+      .y_valid   (y.valid),
+      .y         (y_data),
+      .y_i_digits(y_i_digits),
+      .y_q_digits(y_q_digits),
+      .dec_valid (slc.valid),
+      .dec       (slc.res.dec),
+      .mode      (stage_q[SSlc].mode),
+      .qam       (stage_q[SSlc].qam),
+      .pd_q      (pd_q)
   );
 
   tqm_car_loop u_loop (

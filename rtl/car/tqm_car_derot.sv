@@ -5,19 +5,23 @@
 module tqm_car_derot
   import tqm_pkg::*;
   import tqm_car_pkg::*;
-(
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  phi_valid,
-    input  logic  [PhaseAccW-1:0] phi,
-    input  logic                  eq_valid,
-    input  cplx_t                 ffe,
-    input  cplx_t                 dfe,
-    input  logic                  err_valid,
-    input  cplx_t                 err,
-    output cplx_t                 y_q,
-    output cplx_t                 err_ffe_q,
-    output cplx_t                 err_dfe_q
+#(
+    localparam int unsigned YDigits = (DataW + 1) / 2
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       phi_valid,
+    input  logic  [PhaseAccW-1:0]      phi,
+    input  logic                       eq_valid,
+    input  cplx_t                      ffe,
+    input  cplx_t                      dfe,
+    input  logic                       err_valid,
+    input  cplx_t                      err,
+    output cplx_t                      y_q,
+    output logic  [  YDigits-1:0][2:0] y_i_digits_q,
+    output logic  [  YDigits-1:0][2:0] y_q_digits_q,
+    output cplx_t                      err_ffe_q,
+    output cplx_t                      err_dfe_q
 );
 
   localparam int unsigned ProdW = DataW + TrigW;
@@ -114,26 +118,29 @@ module tqm_car_derot
   // ---------------------------------------------------------------------------
   // Derotation, y = sat(rnd(z exp(-j 2 pi phi)) + d)
   // ---------------------------------------------------------------------------
-  pair_t                    zic_q;
-  pair_t                    zqs_q;
-  pair_t                    zqc_q;
-  pair_t                    zis_q;
-  cplx_t                    dfe1_q;
-  cplx_t                    dfe2_q;
-  logic signed [  SumW-1:0] zsum_i_q;
-  logic signed [  SumW-1:0] zsum_q_q;
-  logic signed [    YW-1:0] ysum_i_q;
-  logic signed [    YW-1:0] ysum_q_q;
-  pair_t                    zic;
-  pair_t                    zqs;
-  pair_t                    zqc;
-  pair_t                    zis;
-  logic        [5*SumW-1:0] zsum_i_terms;
-  logic        [5*SumW-1:0] zsum_q_terms;
-  pair_t                    zsum_i_pair;
-  pair_t                    zsum_q_pair;
-  word_t                    zsum_i;
-  word_t                    zsum_q;
+  pair_t                          zic_q;
+  pair_t                          zqs_q;
+  pair_t                          zqc_q;
+  pair_t                          zis_q;
+  cplx_t                          dfe1_q;
+  cplx_t                          dfe2_q;
+  logic signed [   SumW-1:0]      zsum_i_q;
+  logic signed [   SumW-1:0]      zsum_q_q;
+  logic signed [     YW-1:0]      ysum_i_q;
+  logic signed [     YW-1:0]      ysum_q_q;
+  pair_t                          zic;
+  pair_t                          zqs;
+  pair_t                          zqc;
+  pair_t                          zis;
+  logic        [ 5*SumW-1:0]      zsum_i_terms;
+  logic        [ 5*SumW-1:0]      zsum_q_terms;
+  pair_t                          zsum_i_pair;
+  pair_t                          zsum_q_pair;
+  word_t                          zsum_i;
+  word_t                          zsum_q;
+  cplx_t                          y_next;
+  logic        [YDigits-1:0][2:0] y_i_digits;
+  logic        [YDigits-1:0][2:0] y_q_digits;
 
   // Products in carry-save form
   tqm_mul_cs #(
@@ -221,22 +228,44 @@ module tqm_car_derot
       .sum     (zsum_q)
   );
 
+  // y is recoded as it is limited, so that the phase detector's squares start
+  // from registered digits
+  assign y_next.i = sat_data(ysum_i_q);
+  assign y_next.q = sat_data(ysum_q_q);
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_y_i_digits (
+      .value (y_next.i),
+      .negate(1'b0),
+      .digits(y_i_digits)
+  );
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_y_q_digits (
+      .value (y_next.q),
+      .negate(1'b0),
+      .digits(y_q_digits)
+  );
+
   always_ff @(posedge clk) begin
-    zic_q    <= zic;
-    zqs_q    <= zqs;
-    zqc_q    <= zqc;
-    zis_q    <= zis;
-    dfe1_q   <= dfe;
+    zic_q        <= zic;
+    zqs_q        <= zqs;
+    zqc_q        <= zqc;
+    zis_q        <= zis;
+    dfe1_q       <= dfe;
 
-    zsum_i_q <= zsum_i;
-    zsum_q_q <= zsum_q;
-    dfe2_q   <= dfe1_q;
+    zsum_i_q     <= zsum_i;
+    zsum_q_q     <= zsum_q;
+    dfe2_q       <= dfe1_q;
 
-    ysum_i_q <= YW'(zsum_i_q >>> TrigShift) + YW'(dfe2_q.i);
-    ysum_q_q <= YW'(zsum_q_q >>> TrigShift) + YW'(dfe2_q.q);
+    ysum_i_q     <= YW'(zsum_i_q >>> TrigShift) + YW'(dfe2_q.i);
+    ysum_q_q     <= YW'(zsum_q_q >>> TrigShift) + YW'(dfe2_q.q);
 
-    y_q.i    <= sat_data(ysum_i_q);
-    y_q.q    <= sat_data(ysum_q_q);
+    y_q          <= y_next;
+    y_i_digits_q <= y_i_digits;
+    y_q_digits_q <= y_q_digits;
   end
 
   // ---------------------------------------------------------------------------

@@ -5,15 +5,19 @@
 module tqm_car_pd
   import tqm_pkg::*;
   import tqm_car_pkg::*;
-(
-    input  logic                  clk,
-    input  logic                  y_valid,
-    input  cplx_t                 y,
-    input  logic                  dec_valid,
-    input  dec_t                  dec,
-    input  car_mode_e             mode,
-    input  qam_e                  qam,
-    output logic signed [PdW-1:0] pd_q
+#(
+    localparam int unsigned Digits = (DataW + 1) / 2
+) (
+    input  logic                          clk,
+    input  logic                          y_valid,
+    input  cplx_t                         y,
+    input  logic        [Digits-1:0][2:0] y_i_digits,
+    input  logic        [Digits-1:0][2:0] y_q_digits,
+    input  logic                          dec_valid,
+    input  dec_t                          dec,
+    input  car_mode_e                     mode,
+    input  qam_e                          qam,
+    output logic signed [   PdW-1:0]      pd_q
 );
 
   localparam int unsigned DdProdW = DataW + DecW;
@@ -25,7 +29,6 @@ module tqm_car_pd
   localparam logic signed [DdW-1:0] DdRound = DdW'(1 << (PdDdShift - 1));
   localparam logic signed [FdProdW-1:0] FdRound = FdProdW'(1 << (PdFdShift - 1));
 
-  localparam int unsigned Digits = (DataW + 1) / 2;
   localparam int unsigned SquareW = Mag2W + 1;
   localparam int unsigned GainDigits = FdGainW / 2 + 1;
   localparam int unsigned DecDigits = (DecW + 1) / 2;
@@ -46,8 +49,6 @@ module tqm_car_pd
   // ---------------------------------------------------------------------------
   // Radius and sign terms, from y alone
   // ---------------------------------------------------------------------------
-  logic [Digits-1:0][2:0] yi_digits;
-  logic [Digits-1:0][2:0] yq_digits;
   pair_t yii;
   pair_t yqq;
   pair_t yii_q;
@@ -60,22 +61,7 @@ module tqm_car_pd
   cplx_t y1_q;
   cplx_t y2_q;
 
-  // Squares in carry-save form
-  tqm_booth #(
-      .Width(DataW)
-  ) u_yi_digits (
-      .value (y.i),
-      .negate(1'b0),
-      .digits(yi_digits)
-  );
-
-  tqm_booth #(
-      .Width(DataW)
-  ) u_yq_digits (
-      .value (y.q),
-      .negate(1'b0),
-      .digits(yq_digits)
-  );
+  // Squares in carry-save form, from the digits registered beside y
 
   tqm_mul_cs #(
       .XW    (DataW),
@@ -83,7 +69,7 @@ module tqm_car_pd
       .Width (SquareW)
   ) u_yii (
       .x     (y.i),
-      .digits(yi_digits),
+      .digits(y_i_digits),
       .sum   (yii.sum),
       .carry (yii.carry)
   );
@@ -94,7 +80,7 @@ module tqm_car_pd
       .Width (SquareW)
   ) u_yqq (
       .x     (y.q),
-      .digits(yq_digits),
+      .digits(y_q_digits),
       .sum   (yqq.sum),
       .carry (yqq.carry)
   );
