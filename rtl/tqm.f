@@ -43,6 +43,7 @@ rtl/common/tqm_mul_cs.sv
 rtl/common/tqm_dot_cs.sv
 rtl/common/tqm_add_split.sv
 rtl/common/tqm_add_wide.sv
+rtl/common/tqm_hold.sv
 
 // Memories
 rtl/common/tqm_ram_sp.sv
@@ -59,7 +60,6 @@ rtl/ctx/tqm_ctx_seg.sv
 rtl/ctx/tqm_ctx_store.sv
 
 // Timing recovery
-rtl/tim/tqm_tim_hold.sv
 rtl/tim/tqm_tim_farrow.sv
 rtl/tim/tqm_tim_mf.sv
 rtl/tim/tqm_tim_loop.sv

@@ -84,11 +84,10 @@ module tqm_agc
   // ---------------------------------------------------------------------------
   // Descriptor fields
   // ---------------------------------------------------------------------------
-  desc_t desc_q[DescHold];
+  desc_t desc_in;
+  desc_t desc_q  [DescHold];
 
-  always_ff @(posedge clk) begin
-    if (slot.valid) begin
-      desc_q[0] <= '{
+  assign desc_in = '{
           init: slot.slot.init,
           qam: slot.slot.cfg.mode.qam,
           imp_shift: slot.slot.cfg.freeze.imp_shift,
@@ -96,17 +95,24 @@ module tqm_agc
           freeze: slot.slot.mode.freeze,
           reseed: slot.slot.mode.reseed
       };
-    end
-    for (int unsigned j = 1; j < DescHold; j++) begin
-      if (live_q[4*j]) desc_q[j] <= desc_q[j-1];
-    end
-  end
+
+  tqm_hold #(
+      .data_t(desc_t),
+      .Depth (DescHold)
+  ) u_hold_desc (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(slot.valid),
+      .d    (desc_in),
+      .stage(desc_q)
+  );
 
   // ---------------------------------------------------------------------------
   // Context read, reset values on init
   // ---------------------------------------------------------------------------
   agc_ctx_t                rd_ctx;
   logic     [GainAccW-1:0] gain_q      [GainHold];
+  pow_t                    pow_in;
   pow_t                    pow_q       [ PowHold];
   logic     [    PowW-1:0] thresh_q    [ PowHold];
   logic     [        46:0] thresh_wide;
@@ -125,30 +131,43 @@ module tqm_agc
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (live_q[TAgcCtx]) begin
-      gain_q[0] <= rd_ctx.gain;
-      pow_q[0]  <= '{pshort: rd_ctx.pshort, plong: rd_ctx.plong, armed: rd_ctx.armed};
-    end
-    for (int unsigned j = 1; j < GainHold; j++) begin
-      if (live_q[TAgcCtx+4*j]) gain_q[j] <= gain_q[j-1];
-    end
-    for (int unsigned j = 1; j < PowHold; j++) begin
-      if (live_q[TAgcCtx+4*j]) pow_q[j] <= pow_q[j-1];
-    end
-  end
+  tqm_hold #(
+      .data_t(logic [GainAccW-1:0]),
+      .Depth (GainHold)
+  ) u_hold_gain (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(live_q[TAgcCtx]),
+      .d    (rd_ctx.gain),
+      .stage(gain_q)
+  );
+
+  assign pow_in = '{pshort: rd_ctx.pshort, plong: rd_ctx.plong, armed: rd_ctx.armed};
+
+  tqm_hold #(
+      .data_t(pow_t),
+      .Depth (PowHold)
+  ) u_hold_pow (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(live_q[TAgcCtx]),
+      .d    (pow_in),
+      .stage(pow_q)
+  );
 
   // impulse threshold Pl 2^imp, saturated to 32 bits
   assign thresh_wide = {15'd0, pow_q[0].plong} << desc_q[3].imp_shift;
 
-  always_ff @(posedge clk) begin
-    if (live_q[TAgcCtx+1]) begin
-      thresh_q[0] <= (|thresh_wide[46:PowW]) ? '1 : thresh_wide[PowW-1:0];
-    end
-    for (int unsigned j = 1; j < PowHold; j++) begin
-      if (live_q[TAgcCtx+1+4*j]) thresh_q[j] <= thresh_q[j-1];
-    end
-  end
+  tqm_hold #(
+      .data_t(logic [PowW-1:0]),
+      .Depth (PowHold)
+  ) u_hold_thresh (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(live_q[TAgcCtx+1]),
+      .d    ((|thresh_wide[46:PowW]) ? '1 : thresh_wide[PowW-1:0]),
+      .stage(thresh_q)
+  );
 
   // ---------------------------------------------------------------------------
   // Power detection
@@ -317,6 +336,7 @@ module tqm_agc
 
   tqm_agc_edge u_edge (
       .clk     (clk),
+      .rst_n   (rst_n),
       .live    (live_q),
       .interp  (interp),
       .band_rd (band_rd),
@@ -331,8 +351,9 @@ module tqm_agc
   // ---------------------------------------------------------------------------
   // Averages and count for the write
   // ---------------------------------------------------------------------------
-  next_t next_q[NextHold];
-  logic [PowW-1:0] long_next;
+  next_t            next_in;
+  next_t            next_q    [NextHold];
+  logic  [PowW-1:0] long_next;
 
   always_comb begin
     if (desc_q[5].reseed) long_next = short_new_q;
@@ -340,19 +361,23 @@ module tqm_agc
     else long_next = long_upd_q;
   end
 
-  always_ff @(posedge clk) begin
-    if (live_q[TGate]) begin
-      next_q[0] <= '{
+  assign next_in = '{
           pshort: short_new_q,
           plong: long_next,
           armed: armed_full ? ArmCount : pow_q[2].armed + 1'b1,
           freeze: gate_q.freeze
       };
-    end
-    for (int unsigned j = 1; j < NextHold; j++) begin
-      if (live_q[TGate+4*j]) next_q[j] <= next_q[j-1];
-    end
-  end
+
+  tqm_hold #(
+      .data_t(next_t),
+      .Depth (NextHold)
+  ) u_hold_next (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(live_q[TGate]),
+      .d    (next_in),
+      .stage(next_q)
+  );
 
   // ---------------------------------------------------------------------------
   // Power report, U5.11 log2 of Pl'
@@ -378,13 +403,18 @@ module tqm_agc
       lead_q     <= lead;
       lead_src_q <= next_q[0].plong;
     end
-    if (live_q[TGate+2]) begin
-      log_q[0] <= (lead_src_q == '0) ? '0 : {lead_q, mantissa};
-    end
-    for (int unsigned j = 1; j < LogHold; j++) begin
-      if (live_q[TGate+2+4*j]) log_q[j] <= log_q[j-1];
-    end
   end
+
+  tqm_hold #(
+      .data_t(logic [LogW-1:0]),
+      .Depth (LogHold)
+  ) u_hold_log (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(live_q[TGate+2]),
+      .d    ((lead_src_q == '0) ? '0 : {lead_q, mantissa}),
+      .stage(log_q)
+  );
 
   assign met.power = log_q[LogHold-1];
 

@@ -7,6 +7,7 @@ module tqm_agc_edge
   import tqm_agc_pkg::*;
 (
     input  logic                    clk,
+    input  logic                    rst_n,
     input  logic           [TMet:1] live,
            tqm_pair_if.dst          interp,
     input  band_t                   band_rd,
@@ -46,12 +47,16 @@ module tqm_agc_edge
   // ---------------------------------------------------------------------------
   band_t band_q[ReadHold];
 
-  always_ff @(posedge clk) begin
-    if (live[TAgcCtx]) band_q[0] <= band_rd;
-    for (int unsigned j = 1; j < ReadHold; j++) begin
-      if (live[TAgcCtx+4*j]) band_q[j] <= band_q[j-1];
-    end
-  end
+  tqm_hold #(
+      .data_t(band_t),
+      .Depth (ReadHold)
+  ) u_hold_read (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(live[TAgcCtx]),
+      .d    (band_rd),
+      .stage(band_q)
+  );
 
   // ---------------------------------------------------------------------------
   // Edge squares
@@ -162,12 +167,16 @@ module tqm_agc_edge
   // ---------------------------------------------------------------------------
   band_t band_next_q[NextHold];
 
-  always_ff @(posedge clk) begin
-    if (live[TGate]) band_next_q[0] <= freeze ? band_q[2] : band_upd_q;
-    for (int unsigned j = 1; j < NextHold; j++) begin
-      if (live[TGate+4*j]) band_next_q[j] <= band_next_q[j-1];
-    end
-  end
+  tqm_hold #(
+      .data_t(band_t),
+      .Depth (NextHold)
+  ) u_hold_next (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(live[TGate]),
+      .d    (freeze ? band_q[2] : band_upd_q),
+      .stage(band_next_q)
+  );
 
   assign band_wr  = band_next_q[WrStage];
   assign band_met = band_next_q[MetStage];

@@ -78,7 +78,9 @@ module tqm_tim
   logic [BankW-1:0] bank_late;
   logic [GainW-1:0] kp_late, ki_late;
 
-  tqm_tim_hold #(
+  logic [PosW-1:0] step_cfg_stage[8];
+
+  tqm_hold #(
       .data_t(logic [PosW-1:0]),
       .Depth (8)
   ) u_hold_step_cfg (
@@ -86,10 +88,14 @@ module tqm_tim
       .rst_n(rst_n),
       .start(vld[4]),
       .d    (cfg_s1.tim_step),
-      .q    (tim_step_late)
+      .stage(step_cfg_stage)
   );
 
-  tqm_tim_hold #(
+  assign tim_step_late = step_cfg_stage[7];
+
+  logic [BankW-1:0] bank_stage[4];
+
+  tqm_hold #(
       .data_t(logic [BankW-1:0]),
       .Depth (4)
   ) u_hold_bank (
@@ -97,10 +103,14 @@ module tqm_tim
       .rst_n(rst_n),
       .start(vld[4]),
       .d    (cfg_s1.bank),
-      .q    (bank_late)
+      .stage(bank_stage)
   );
 
-  tqm_tim_hold #(
+  assign bank_late = bank_stage[3];
+
+  logic [2*GainW-1:0] gain_stage[7];
+
+  tqm_hold #(
       .data_t(logic [2*GainW-1:0]),
       .Depth (7)
   ) u_hold_gain (
@@ -108,8 +118,10 @@ module tqm_tim
       .rst_n(rst_n),
       .start(vld[4]),
       .d    ({cfg_s1.kp_shift, cfg_s1.ki_shift}),
-      .q    ({kp_late, ki_late})
+      .stage(gain_stage)
   );
+
+  assign {kp_late, ki_late} = gain_stage[6];
 
   // ---------------------------------------------------------------------------
   // Context read, reset values on init
@@ -129,7 +141,9 @@ module tqm_tim
   integ_t integ_late;
   cplx_t  prev_late;
 
-  tqm_tim_hold #(
+  integ_t integ_stage[8];
+
+  tqm_hold #(
       .data_t(integ_t),
       .Depth (8)
   ) u_hold_integ (
@@ -137,10 +151,14 @@ module tqm_tim
       .rst_n(rst_n),
       .start(vld[1]),
       .d    (ctx.integ),
-      .q    (integ_late)
+      .stage(integ_stage)
   );
 
-  tqm_tim_hold #(
+  assign integ_late = integ_stage[7];
+
+  cplx_t prev_stage[7];
+
+  tqm_hold #(
       .data_t(cplx_t),
       .Depth (7)
   ) u_hold_prev (
@@ -148,8 +166,10 @@ module tqm_tim
       .rst_n(rst_n),
       .start(vld[1]),
       .d    (ctx.prev),
-      .q    (prev_late)
+      .stage(prev_stage)
   );
+
+  assign prev_late = prev_stage[6];
 
   // ---------------------------------------------------------------------------
   // Line read, reset values on init
@@ -158,7 +178,9 @@ module tqm_tim
   line_t line;
   used_t line_used;
 
-  tqm_tim_hold #(
+  logic  init_stage[5];
+
+  tqm_hold #(
       .data_t(logic),
       .Depth (5)
   ) u_hold_init (
@@ -166,8 +188,10 @@ module tqm_tim
       .rst_n(rst_n),
       .start(vld[1]),
       .d    (init_s1),
-      .q    (init_line)
+      .stage(init_stage)
   );
+
+  assign init_line = init_stage[4];
 
   assign line = line_t'(init_line ? '0 : seg_line.rd_data);
 
@@ -219,7 +243,9 @@ module tqm_tim
   assign acct.consumed = NeedW'(int_on);
   assign acct.frac     = pos_on[FracW-1:0];
 
-  tqm_tim_hold #(
+  acct_t acct_stage[8];
+
+  tqm_hold #(
       .data_t(acct_t),
       .Depth (8)
   ) u_hold_acct (
@@ -227,8 +253,10 @@ module tqm_tim
       .rst_n(rst_n),
       .start(vld[6]),
       .d    (acct),
-      .q    (acct_late)
+      .stage(acct_stage)
   );
+
+  assign acct_late = acct_stage[7];
 
   // ---------------------------------------------------------------------------
   // Interpolator
@@ -305,10 +333,12 @@ module tqm_tim
   logic  freeze_late;
   cplx_t y_on_late;
   integ_t integ_next, integ_hold, tim_freq;
-  logic [ PosW-1:0] step_next;
+  logic [PosW-1:0] step_next;
   logic [NeedW-1:0] need_count;
 
-  tqm_tim_hold #(
+  logic freeze_stage[3];
+
+  tqm_hold #(
       .data_t(logic),
       .Depth (3)
   ) u_hold_freeze (
@@ -316,10 +346,14 @@ module tqm_tim
       .rst_n(rst_n),
       .start(vld[24]),
       .d    (gate.valid & gate.gate.freeze),
-      .q    (freeze_late)
+      .stage(freeze_stage)
   );
 
-  tqm_tim_hold #(
+  assign freeze_late = freeze_stage[2];
+
+  cplx_t y_on_stage[2];
+
+  tqm_hold #(
       .data_t(cplx_t),
       .Depth (2)
   ) u_hold_y_on (
@@ -327,8 +361,10 @@ module tqm_tim
       .rst_n(rst_n),
       .start(vld[29]),
       .d    (scaled.pair.on),
-      .q    (y_on_late)
+      .stage(y_on_stage)
   );
+
+  assign y_on_late = y_on_stage[1];
 
   tqm_tim_loop u_loop (
       .clk       (clk),
@@ -351,7 +387,9 @@ module tqm_tim
     end
   end
 
-  tqm_tim_hold #(
+  integ_t met_stage[3];
+
+  tqm_hold #(
       .data_t(integ_t),
       .Depth (3)
   ) u_hold_met (
@@ -359,8 +397,10 @@ module tqm_tim
       .rst_n(rst_n),
       .start(vld[38]),
       .d    (integ_hold),
-      .q    (tim_freq)
+      .stage(met_stage)
   );
+
+  assign tim_freq = met_stage[2];
 
   assign met.tim_freq = $unsigned(tim_freq);
 

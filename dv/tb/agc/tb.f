@@ -16,6 +16,7 @@ rtl/if/tqm_pair_if.sv
 rtl/if/tqm_gate_if.sv
 rtl/if/tqm_met_if.sv
 rtl/agc/tqm_agc_pkg.sv
+rtl/common/tqm_hold.sv
 rtl/agc/tqm_agc_edge.sv
 rtl/agc/tqm_agc.sv
 dv/checkers/tqm_agc_chk.sv

@@ -20,7 +20,7 @@ rtl/if/tqm_met_if.sv
 rtl/if/tqm_csr_if.sv
 rtl/tim/tqm_tim_pkg.sv
 rtl/tim/tqm_mf_rom_pkg.sv
-rtl/tim/tqm_tim_hold.sv
+rtl/common/tqm_hold.sv
 rtl/tim/tqm_tim_farrow.sv
 rtl/tim/tqm_tim_mf.sv
 rtl/tim/tqm_tim_loop.sv

@@ -1,11 +1,11 @@
 // =============================================================================
-// tqm_tim_hold.sv : slot-rate hold chain
+// tqm_hold.sv : slot-rate hold chain
 // =============================================================================
 
-// Stage k loads 4 k cycles after the start strobe, so the last stage holds the
-// value of the slot in cycles Start + 4 Depth - 3 to Start + 4 Depth, with
-// Start the cycle of the strobe.
-module tqm_tim_hold #(
+// Stage k loads 4 k cycles after the start strobe, so it holds the value of
+// the slot in cycles Start + 4 k + 1 to Start + 4 k + 4, with Start the cycle
+// of the strobe.
+module tqm_hold #(
     parameter type         data_t = logic,
     parameter int unsigned Depth  = 1
 ) (
@@ -13,15 +13,14 @@ module tqm_tim_hold #(
     input  logic  rst_n,
     input  logic  start,
     input  data_t d,
-    output data_t q
+    output data_t stage[Depth]
 );
 
   import tqm_pkg::SlotCycles;
 
   localparam int unsigned StrobeLen = SlotCycles * (Depth - 1) + 1;
 
-  logic  [StrobeLen-1:0] strobe;
-  data_t                 stage  [Depth];
+  logic [StrobeLen-1:0] strobe;
 
   // Load strobes
   assign strobe[0] = start;
@@ -50,7 +49,5 @@ module tqm_tim_hold #(
       end
     end
   end
-
-  assign q = stage[Depth-1];
 
 endmodule
