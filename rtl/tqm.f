@@ -81,6 +81,7 @@ rtl/eq/tqm_eq_update.sv
 // Carrier recovery
 rtl/car/tqm_sincos.sv
 rtl/car/tqm_car_mix.sv
+rtl/car/tqm_car_rot.sv
 rtl/car/tqm_car_derot.sv
 rtl/car/tqm_car_pd.sv
 rtl/car/tqm_car_loop.sv

@@ -327,6 +327,10 @@ the same (C, S) that derotated the symbol, and both errors are sent at TErr:
 
   err.dfe = e
 
+The derotation and the error rotation are the same block (``tqm_car_rot``),
+instantiated once for each direction. It forms the four products from the
+Booth digits of C and S in one stage and the rounded sums in the next.
+
 Context Write and Outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

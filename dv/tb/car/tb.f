@@ -31,6 +31,7 @@ rtl/car/tqm_car_pkg.sv
 rtl/car/tqm_sincos_rom_pkg.sv
 rtl/car/tqm_sincos.sv
 rtl/car/tqm_car_mix.sv
+rtl/car/tqm_car_rot.sv
 rtl/car/tqm_car_derot.sv
 rtl/car/tqm_car_pd.sv
 rtl/car/tqm_car_loop.sv
