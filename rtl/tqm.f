@@ -42,7 +42,7 @@ rtl/common/tqm_csa.sv
 rtl/common/tqm_mul_cs.sv
 rtl/common/tqm_dot_cs.sv
 rtl/common/tqm_add_split.sv
-rtl/common/tqm_add_wide.sv
+rtl/common/tqm_add_prefix.sv
 rtl/common/tqm_hold.sv
 
 // Memories

@@ -624,14 +624,14 @@ module tqm_agc
       .carry(step_pair.carry)
   );
 
-  // The step is shifted in the cycle of its add, so it takes the faster
-  // adder
-  tqm_add_wide #(
+  // The step is shifted in the cycle of its add, so it takes a prefix adder
+  tqm_add_prefix #(
       .Width(WordW)
   ) u_step_add (
-      .a  (step_q.sum),
-      .b  (step_q.carry),
-      .sum(step_sum)
+      .a       (step_q.sum),
+      .b       (step_q.carry),
+      .carry_in(1'b0),
+      .sum     (step_sum)
   );
 
   // Output squares in carry-save form, rounded in the next cycle. Their

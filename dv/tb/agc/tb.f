@@ -7,7 +7,7 @@ rtl/common/tqm_booth.sv
 rtl/common/tqm_csa.sv
 rtl/common/tqm_mul_cs.sv
 rtl/common/tqm_add_split.sv
-rtl/common/tqm_add_wide.sv
+rtl/common/tqm_add_prefix.sv
 
 rtl/pkg/tqm_pkg.sv
 rtl/if/tqm_slot_if.sv
