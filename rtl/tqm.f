@@ -40,7 +40,10 @@ rtl/if/tqm_win_if.sv
 rtl/common/tqm_booth.sv
 rtl/common/tqm_csa.sv
 rtl/common/tqm_mul_cs.sv
+rtl/common/tqm_dot_cs.sv
 rtl/common/tqm_add_split.sv
+rtl/common/tqm_add_prefix.sv
+rtl/common/tqm_hold.sv
 
 // Memories
 rtl/common/tqm_ram_sp.sv
@@ -57,7 +60,6 @@ rtl/ctx/tqm_ctx_seg.sv
 rtl/ctx/tqm_ctx_store.sv
 
 // Timing recovery
-rtl/tim/tqm_tim_hold.sv
 rtl/tim/tqm_tim_farrow.sv
 rtl/tim/tqm_tim_mf.sv
 rtl/tim/tqm_tim_loop.sv
@@ -79,6 +81,7 @@ rtl/eq/tqm_eq_update.sv
 // Carrier recovery
 rtl/car/tqm_sincos.sv
 rtl/car/tqm_car_mix.sv
+rtl/car/tqm_car_rot.sv
 rtl/car/tqm_car_derot.sv
 rtl/car/tqm_car_pd.sv
 rtl/car/tqm_car_loop.sv

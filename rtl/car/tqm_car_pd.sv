@@ -5,15 +5,19 @@
 module tqm_car_pd
   import tqm_pkg::*;
   import tqm_car_pkg::*;
-(
-    input  logic                  clk,
-    input  logic                  y_valid,
-    input  cplx_t                 y,
-    input  logic                  dec_valid,
-    input  dec_t                  dec,
-    input  car_mode_e             mode,
-    input  qam_e                  qam,
-    output logic signed [PdW-1:0] pd_q
+#(
+    localparam int unsigned Digits = (DataW + 1) / 2
+) (
+    input  logic                          clk,
+    input  logic                          y_valid,
+    input  cplx_t                         y,
+    input  logic        [Digits-1:0][2:0] y_i_digits,
+    input  logic        [Digits-1:0][2:0] y_q_digits,
+    input  logic                          dec_valid,
+    input  dec_t                          dec,
+    input  car_mode_e                     mode,
+    input  qam_e                          qam,
+    output logic signed [   PdW-1:0]      pd_q
 );
 
   localparam int unsigned DdProdW = DataW + DecW;
@@ -25,22 +29,26 @@ module tqm_car_pd
   localparam logic signed [DdW-1:0] DdRound = DdW'(1 << (PdDdShift - 1));
   localparam logic signed [FdProdW-1:0] FdRound = FdProdW'(1 << (PdFdShift - 1));
 
-  localparam int unsigned Digits = (DataW + 1) / 2;
   localparam int unsigned SquareW = Mag2W + 1;
   localparam int unsigned GainDigits = FdGainW / 2 + 1;
+  localparam int unsigned DecDigits = (DecW + 1) / 2;
 
   typedef logic [SquareW-1:0] word_t;
+  typedef logic [DdW-1:0] dd_word_t;
 
   typedef struct packed {
     word_t sum;
     word_t carry;
   } pair_t;
 
+  typedef struct packed {
+    dd_word_t sum;
+    dd_word_t carry;
+  } dd_pair_t;
+
   // ---------------------------------------------------------------------------
   // Radius and sign terms, from y alone
   // ---------------------------------------------------------------------------
-  logic [Digits-1:0][2:0] yi_digits;
-  logic [Digits-1:0][2:0] yq_digits;
   pair_t yii;
   pair_t yqq;
   pair_t yii_q;
@@ -53,22 +61,7 @@ module tqm_car_pd
   cplx_t y1_q;
   cplx_t y2_q;
 
-  // Squares in carry-save form
-  tqm_booth #(
-      .Width(DataW)
-  ) u_yi_digits (
-      .value (y.i),
-      .negate(1'b0),
-      .digits(yi_digits)
-  );
-
-  tqm_booth #(
-      .Width(DataW)
-  ) u_yq_digits (
-      .value (y.q),
-      .negate(1'b0),
-      .digits(yq_digits)
-  );
+  // Squares in carry-save form, from the digits registered beside y
 
   tqm_mul_cs #(
       .XW    (DataW),
@@ -76,7 +69,7 @@ module tqm_car_pd
       .Width (SquareW)
   ) u_yii (
       .x     (y.i),
-      .digits(yi_digits),
+      .digits(y_i_digits),
       .sum   (yii.sum),
       .carry (yii.carry)
   );
@@ -87,7 +80,7 @@ module tqm_car_pd
       .Width (SquareW)
   ) u_yqq (
       .x     (y.q),
-      .digits(yq_digits),
+      .digits(y_q_digits),
       .sum   (yqq.sum),
       .carry (yqq.carry)
   );
@@ -126,12 +119,45 @@ module tqm_car_pd
   // ---------------------------------------------------------------------------
   // Detector products
   // ---------------------------------------------------------------------------
-  logic signed [   DdProdW-1:0]      qa_q;
-  logic signed [   DdProdW-1:0]      ia_q;
-  logic        [GainDigits-1:0][2:0] gain_digits;
-  pair_t                             fd_prod;
-  pair_t                             fd_prod_q;
-  logic                              outer_q;
+  logic     [ DecDigits-1:0][2:0] dec_i_digits;
+  logic     [ DecDigits-1:0][2:0] dec_q_neg_digits;
+  dd_pair_t                       dd_pair;
+  dd_pair_t                       dd_pair_q;
+  logic     [GainDigits-1:0][2:0] gain_digits;
+  pair_t                          fd_prod;
+  pair_t                          fd_prod_q;
+  logic                           outer_q;
+
+  // Decision-directed term y.q a.i - y.i a.q with its rounding half, in
+  // carry-save form
+  tqm_booth #(
+      .Width(DecW)
+  ) u_dec_i_digits (
+      .value (dec.i),
+      .negate(1'b0),
+      .digits(dec_i_digits)
+  );
+
+  tqm_booth #(
+      .Width(DecW)
+  ) u_dec_q_neg_digits (
+      .value (dec.q),
+      .negate(1'b1),
+      .digits(dec_q_neg_digits)
+  );
+
+  tqm_dot_cs #(
+      .XW      (DataW),
+      .Digits  (DecDigits),
+      .Width   (DdW),
+      .Products(2)
+  ) u_dd (
+      .x     ({y2_q.q, y2_q.i}),
+      .digits({dec_i_digits, dec_q_neg_digits}),
+      .addend(DdRound),
+      .sum   (dd_pair.sum),
+      .carry (dd_pair.carry)
+  );
 
   // Gain product in carry-save form
   tqm_booth #(
@@ -157,8 +183,7 @@ module tqm_car_pd
   // scaling stage, to keep them off the multiplier path.
   always_ff @(posedge clk) begin
     if (dec_valid) begin
-      qa_q      <= y2_q.q * dec.i;
-      ia_q      <= y2_q.i * dec.q;
+      dd_pair_q <= dd_pair;
       fd_prod_q <= fd_prod;
       outer_q   <= mag2_q > ((Mag2W + 1)'(fd_radius(qam)) << (2 * GridShift));
     end
@@ -177,13 +202,23 @@ module tqm_car_pd
   logic signed [FdProdW-1:0] fd;
   logic [3*SquareW-1:0] fd_terms;
   pair_t fd_pair;
+  logic [DdW-1:0] dd_sum;
   /* verilator lint_off UNUSEDSIGNAL */
   word_t fd_sum;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign dd       = DdW'(qa_q) - DdW'(ia_q) + DdRound;
+  assign dd       = signed'(dd_sum);
   assign fd_terms = {outer_q ? fd_prod_q : '0, word_t'(FdRound)};
   assign fd       = fd_sum[FdProdW-1:0];
+
+  tqm_add_split #(
+      .Width(DdW)
+  ) u_dd_add (
+      .a       (dd_pair_q.sum),
+      .b       (dd_pair_q.carry),
+      .carry_in(1'b0),
+      .sum     (dd_sum)
+  );
 
   tqm_csa #(
       .Width(SquareW),
