@@ -6,6 +6,7 @@ SHELL       := bash
 .SHELLFLAGS := -o pipefail -c
 
 include tools/tools.mk
+include tools/pnr.mk
 
 # -----------------------------------------------------------------------------
 # Design and builds
@@ -49,7 +50,7 @@ SDC           := syn/$(TOP).sdc
 SYNTH_DIR     := build/synth
 SYNTH_THREADS ?= 8
 
-.PHONY: ci lint lint-verible lint-doc test test-units test-top elab formal synth synth-area mutants
+.PHONY: ci lint lint-verible lint-doc test test-units test-top elab formal synth synth-area pnr mutants
 
 # -----------------------------------------------------------------------------
 # CI
@@ -185,6 +186,36 @@ SYNTH_UNITS := tqm_reg tqm_ctx tqm_car_mix tqm_tim tqm_agc tqm_eq tqm_car tqm_sl
 
 synth-area:
 	@$(MAKE) --no-print-directory synth SYNTH_DIR=build/synth_area SYNTH_KEEP="$(SYNTH_UNITS)"
+
+# -----------------------------------------------------------------------------
+# Layout, outside CI
+# -----------------------------------------------------------------------------
+# Each block in PNR_BLOCKS is synthesized on its own and taken to a routed
+# layout by the stock ASAP7 flow, from one config and the SDC of the top.
+# PNR_BLOCKS="$(SYNTH_UNITS)" takes the design unit by unit.
+PNR_BLOCKS ?= $(TOP)
+PNR_DIR    := build/pnr
+PNR_CONFIG := syn/pnr/config.mk
+PNR_CORES  ?= 4
+
+# Every block is taken as far as it goes before the check reads them all.
+pnr:
+	@$(MAKE) --no-print-directory -k $(PNR_BLOCKS:%=pnr-%); \
+	python3 syn/pnr/pnr_report.py $(PNR_BLOCKS:%=$(PNR_DIR)/%)
+
+pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
+	@$(MAKE) --no-print-directory synth TOP=$* SDC=$(SDC) SYNTH_DIR=$(PNR_DIR)/$*/synth > /dev/null
+	@rm -rf $(PNR_DIR)/$*/flow $(PNR_DIR)/$*/status.txt $(PNR_DIR)/$*/seconds.txt \
+	  $(PNR_DIR)/$*/routed.v
+	@mkdir -p $(PNR_DIR)/$*/flow
+	@echo "pnr: $* started"
+	@start=$$SECONDS; \
+	$(call pnr_run,$*,$(PNR_DIR)/$*/synth/$*.v,$(SDC),$(PNR_DIR)/$*/flow,$(RAM_MACROS),$(PNR_CONFIG),$(PNR_CORES),$(PNR_DIR)/$*/flow.log); \
+	status=$$?; echo "$$((SECONDS - start))" > $(PNR_DIR)/$*/seconds.txt; \
+	echo "$$status" > $(PNR_DIR)/$*/status.txt; \
+	[ $$status -ne 0 ] || cp $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v $(PNR_DIR)/$*/routed.v; \
+	echo "pnr: $* flow exit $$status after $$((SECONDS - start)) s"; exit $$status
 
 # -----------------------------------------------------------------------------
 # Mutants

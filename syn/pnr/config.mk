@@ -1,0 +1,49 @@
+# =============================================================================
+# config.mk : layout settings of every block, ASAP7
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Block, netlist and constraints from the Makefile
+# -----------------------------------------------------------------------------
+export PLATFORM            = asap7
+export DESIGN_NAME         = $(PNR_BLOCK)
+export DESIGN_NICKNAME     = $(PNR_BLOCK)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE            = $(PNR_SDC)
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# RAM macros
+# -----------------------------------------------------------------------------
+export ADDITIONAL_LEFS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+export CORE_UTILIZATION  ?= 45
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY     ?= 0.60
+
+# -----------------------------------------------------------------------------
+# Hooks
+# -----------------------------------------------------------------------------
+# The reset input fans out to every register and has no buffer tree until
+# repair_design builds one at resize. Its paths are left out of the timing
+# that steers floorplan repair and global placement, and are timed again
+# from resize on.
+PNR_SCRIPTS               := $(dir $(lastword $(MAKEFILE_LIST)))
+export PRE_FLOORPLAN_TCL     = $(PNR_SCRIPTS)data_paths_only.tcl
+export POST_FLOORPLAN_TCL    = $(PNR_SCRIPTS)all_paths.tcl
+export PRE_GLOBAL_PLACE_TCL  = $(PNR_SCRIPTS)data_paths_only.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_SCRIPTS)final_report.tcl

@@ -1,0 +1,131 @@
+#!/usr/bin/env python3
+# =============================================================================
+# pnr_report.py : pass check of the routed blocks
+# =============================================================================
+
+import math
+import pathlib
+import re
+import sys
+
+CORNERS = ("WC", "BC")
+
+# Figures of the summary written by final_report.tcl, by key
+SUMMARY_KEYS = ("cells", "macros", "area", "utilisation", "unrouted") + tuple(
+    f"{check}_{corner}" for corner in CORNERS for check in ("setup", "hold"))
+
+COLUMNS = (
+    ("block", "block", "{}"),
+    ("cells", "cells", "{:,.0f}"),
+    ("macros", "macros", "{:.0f}"),
+    ("area", "area um^2", "{:,.0f}"),
+    ("utilisation", "util %", "{:.1f}"),
+    ("setup_WC", "setup WC", "{:.1f}"),
+    ("hold_WC", "hold WC", "{:.1f}"),
+    ("setup_BC", "setup BC", "{:.1f}"),
+    ("hold_BC", "hold BC", "{:.1f}"),
+    ("drc", "DRC", "{:.0f}"),
+    ("unrouted", "unrouted", "{:.0f}"),
+    ("seconds", "run s", "{:.0f}"),
+)
+
+
+def read_number(path):
+    text = path.read_text().strip()
+    return float(text)
+
+
+def read_summary(path):
+    figures = {}
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if not fields:
+            continue
+        if len(fields) != 2:
+            raise ValueError(f"{path}: unparsed line: {line!r}")
+        value = float(fields[1])
+        if not math.isfinite(value):
+            raise ValueError(f"{path}: no finite figure: {line!r}")
+        figures[fields[0]] = value
+    return figures
+
+
+def count_drc(path):
+    """Count the violations in the router's DRC report."""
+    text = path.read_text()
+    count = len(re.findall(r"^\s*violation type:", text, re.MULTILINE))
+    if count == 0 and text.strip():
+        raise ValueError(f"{path}: no violation entry in a report that is not empty")
+    return count
+
+
+def check_block(folder):
+    """Return the figures and the list of faults of one block."""
+    block = folder.name
+    reports = folder / "flow" / "reports" / "asap7" / block / "base"
+    figures = {"block": block}
+    faults = []
+
+    sources = (
+        ("status", lambda: read_number(folder / "status.txt")),
+        ("seconds", lambda: read_number(folder / "seconds.txt")),
+        ("summary", lambda: figures.update(
+            read_summary(reports / "pnr_summary.txt"))),
+        ("drc", lambda: count_drc(reports / "5_route_drc.rpt")),
+    )
+    for name, reader in sources:
+        try:
+            value = reader()
+        except (OSError, ValueError) as error:
+            faults.append(f"{name} not read ({error})")
+            continue
+        if name != "summary":
+            figures[name] = value
+
+    for key in SUMMARY_KEYS:
+        if key not in figures:
+            faults.append(f"{key} missing")
+
+    if figures.get("status", 0) != 0:
+        faults.append(f"flow exited with {figures['status']:.0f}")
+    if figures.get("unrouted", 0) > 0:
+        faults.append(f"{figures['unrouted']:.0f} unrouted nets")
+    if figures.get("drc", 0) > 0:
+        faults.append(f"{figures['drc']:.0f} router DRC violations")
+    for key in ("setup_WC", "hold_BC"):
+        if figures.get(key, 0) < 0:
+            faults.append(f"negative {key.replace('_', ' slack at ')}")
+    return figures, faults
+
+
+def main(folders):
+    if not folders:
+        print("pnr_report: no block given", file=sys.stderr)
+        return 1
+
+    rows = []
+    all_faults = []
+    for folder in map(pathlib.Path, folders):
+        figures, faults = check_block(folder)
+        rows.append(figures)
+        all_faults += [f"{folder.name}: {fault}" for fault in faults]
+
+    table = [[title for _, title, _ in COLUMNS]]
+    for figures in rows:
+        table.append([
+            style.format(figures[key]) if key in figures else "-"
+            for key, _, style in COLUMNS
+        ])
+    widths = [max(len(row[index]) for row in table) for index in range(len(COLUMNS))]
+    for row in table:
+        print("  ".join(cell.rjust(width) for cell, width in zip(row, widths)))
+
+    for fault in all_faults:
+        print(f"FAIL {fault}")
+    verdict = "failed" if all_faults else "passed"
+    print(f"pnr: {len(rows)} blocks, {verdict}")
+    return 1 if all_faults else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1:]))
