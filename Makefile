@@ -205,7 +205,8 @@ pnr:
 
 pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
-	@$(MAKE) --no-print-directory synth TOP=$* SDC=$(SDC) SYNTH_DIR=$(PNR_DIR)/$*/synth > /dev/null
+	@$(MAKE) --no-print-directory synth TOP=$* SDC=$(SDC) SYNTH_DIR=$(PNR_DIR)/$*/synth \
+	  SYNTH_THREADS=$(PNR_CORES) > /dev/null
 	@rm -rf $(PNR_DIR)/$*/flow $(PNR_DIR)/$*/status.txt $(PNR_DIR)/$*/seconds.txt \
 	  $(PNR_DIR)/$*/routed.v
 	@mkdir -p $(PNR_DIR)/$*/flow
