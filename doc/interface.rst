@@ -379,3 +379,74 @@ Equalizer divergence                   cold reacquisition         DIVERGE and CO
 Impulse                                updates frozen, for at     IMPULSE, STICKY bit 4, ERASURE
                                        most ``max_len`` symbols   on the beats, IMPULSE cause
 =====================================  =========================  ================================
+
+Port Timing and Layout
+======================
+
+Port Timing
+-----------
+
+One SDC constrains the block for synthesis and for layout. Every port but
+``clk`` has a minimum and a maximum delay against ``clk``, and ``rst_n`` is
+timed like any data input because the reset is synchronous. The budgets are
+given in the table below.
+
+=====================  =====================  =====================
+Constraint             Value                  Ports
+=====================  =====================  =====================
+Clock period           2083 ps (480 MHz)      ``clk``
+Input delay, maximum   624.9 ps (30 %)        every input but clk
+Input delay, minimum   20 ps                  every input but clk
+Output delay, maximum  624.9 ps (30 %)        every output
+Output delay, minimum  0 ps                   every output
+Input drive            ``BUFx2_ASAP7_75t_R``  every input but clk
+Output load            2.0 fF                 every output
+=====================  =====================  =====================
+
+The SDC holds no timing exception. Layout adds one, for a while: paths from
+``rst_n`` are false during floorplan repair and global placement, because
+the reset net reaches every register and has no buffer tree before
+``repair_design`` builds one at resize. The exception is removed before the
+floorplan SDC is written, so every later step times those paths in full.
+
+Layout
+------
+
+``make pnr`` synthesizes each block named in ``PNR_BLOCKS`` (``tqm_top`` by
+default) on its own and takes it through the stock OpenROAD-flow-scripts
+ASAP7 flow to a routed layout and GDS. The settings of every block come from
+``syn/pnr/config.mk`` and the constraints from the SDC of the top. Setup is
+repaired and checked at the slow corner (WC) and hold at the fast corner
+(BC). The RAM macros are placed with a 2 um halo from the platform's LEF and
+Liberty views.
+
+A block passes when the flow finishes, every signal net has a wire, the
+router's DRC report is empty, and neither the worst setup slack at WC nor
+the worst hold slack at BC is negative. ``syn/pnr/pnr_report.py`` prints
+these figures for every block and fails on a miss or on a figure that is
+missing or cannot be read. The routed netlist of a block that finishes is
+copied to ``build/pnr/BLOCK/routed.v`` for the equivalence check.
+
+The whole design is taken as one block, because it reached a clean routed
+layout in 47 minutes on four cores. The table below gives the figures that
+``make pnr`` measured on it. Cells exclude taps, end caps and fillers, and
+the area includes the 18 RAM macros.
+
+==============================  =====================
+Figure                          ``tqm_top``
+==============================  =====================
+Cells after synthesis           455,851
+Cells after routing             550,064
+Hold buffers                    67,042
+RAM macros                      18
+Cell and macro area             103,001 um^2
+Core area                       210,508 um^2
+Utilisation                     48.9 %
+Worst setup slack, WC           +156.7 ps
+Worst hold slack, WC            +29.1 ps
+Worst setup slack, BC           +544.0 ps
+Worst hold slack, BC            +12.7 ps
+Router DRC violations           0
+Unrouted nets                   0
+Run time                        2,801 s
+==============================  =====================
