@@ -421,7 +421,8 @@ repaired and checked at the slow corner (WC) and hold at the fast corner
 Liberty views.
 
 A block passes when the flow finishes, every signal net has a wire, the
-router's DRC report is empty, and neither the worst setup slack at WC nor
+router's wiring check finds no open, the router's DRC report is empty, and
+neither the worst setup slack at WC nor
 the worst hold slack at BC is negative. ``syn/pnr/pnr_report.py`` prints
 these figures for every block and fails on a miss or on a figure that is
 missing or cannot be read. The routed netlist of a block that finishes is
@@ -448,5 +449,6 @@ Worst setup slack, BC           +544.0 ps
 Worst hold slack, BC            +12.7 ps
 Router DRC violations           0
 Unrouted nets                   0
+Opens                           0
 Run time                        2,801 s
 ==============================  =====================

@@ -10,8 +10,8 @@ import sys
 
 CORNERS = ("WC", "BC")
 
-# Figures of the summary written by final_report.tcl, by key
-SUMMARY_KEYS = ("cells", "macros", "area", "utilisation", "unrouted") + tuple(
+# Figures that every block must report
+REQUIRED_KEYS = ("cells", "macros", "area", "utilisation", "unrouted", "opens") + tuple(
     f"{check}_{corner}" for corner in CORNERS for check in ("setup", "hold"))
 
 COLUMNS = (
@@ -26,6 +26,7 @@ COLUMNS = (
     ("hold_BC", "hold BC", "{:.1f}"),
     ("drc", "DRC", "{:.0f}"),
     ("unrouted", "unrouted", "{:.0f}"),
+    ("opens", "opens", "{:.0f}"),
     ("seconds", "run s", "{:.0f}"),
 )
 
@@ -71,6 +72,8 @@ def check_block(folder):
         ("seconds", lambda: read_number(folder / "seconds.txt")),
         ("summary", lambda: figures.update(
             read_summary(reports / "pnr_summary.txt"))),
+        ("wiring", lambda: figures.update(
+            read_summary(reports / "pnr_wiring.txt"))),
         ("drc", lambda: count_drc(reports / "5_route_drc.rpt")),
     )
     for name, reader in sources:
@@ -79,10 +82,10 @@ def check_block(folder):
         except (OSError, ValueError) as error:
             faults.append(f"{name} not read ({error})")
             continue
-        if name != "summary":
+        if name not in ("summary", "wiring"):
             figures[name] = value
 
-    for key in SUMMARY_KEYS:
+    for key in REQUIRED_KEYS:
         if key not in figures:
             faults.append(f"{key} missing")
 
@@ -90,6 +93,8 @@ def check_block(folder):
         faults.append(f"flow exited with {figures['status']:.0f}")
     if figures.get("unrouted", 0) > 0:
         faults.append(f"{figures['unrouted']:.0f} unrouted nets")
+    if figures.get("opens", 0) > 0:
+        faults.append(f"{figures['opens']:.0f} opens in the wiring")
     if figures.get("drc", 0) > 0:
         faults.append(f"{figures['drc']:.0f} router DRC violations")
     for key in ("setup_WC", "hold_BC"):
