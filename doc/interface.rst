@@ -429,7 +429,7 @@ missing or cannot be read. The routed netlist of a block that finishes is
 copied to ``build/pnr/BLOCK/routed.v`` for the equivalence check.
 
 The whole design is taken as one block, because it reached a clean routed
-layout in 47 minutes on four cores. The table below gives the figures that
+layout in 29 to 47 minutes on four cores of a shared host. The table below gives the figures that
 ``make pnr`` measured on it. Cells exclude taps, end caps and fillers, and
 the area includes the 18 RAM macros.
 
@@ -450,5 +450,5 @@ Worst hold slack, BC            +12.7 ps
 Router DRC violations           0
 Unrouted nets                   0
 Opens                           0
-Run time                        2,801 s
+Run time                        1,753 s to 2,801 s
 ==============================  =====================
