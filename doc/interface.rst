@@ -407,7 +407,8 @@ The SDC holds no timing exception. Layout adds one, for a while: paths from
 ``rst_n`` are false during floorplan repair and global placement, because
 the reset net reaches every register and has no buffer tree before
 ``repair_design`` builds one at resize. The exception is removed before the
-floorplan SDC is written, so every later step times those paths in full.
+floorplan SDC is written, and global placement writes no SDC, so every
+later step times those paths in full.
 
 Layout
 ------
@@ -422,15 +423,15 @@ Liberty views.
 
 A block passes when the flow finishes, every signal net has a wire, the
 router's wiring check finds no open, the router's DRC report is empty, and
-neither the worst setup slack at WC nor
-the worst hold slack at BC is negative. ``syn/pnr/pnr_report.py`` prints
+neither the worst setup slack at WC nor the worst hold slack at BC is
+negative. ``syn/pnr/pnr_report.py`` prints
 these figures for every block and fails on a miss or on a figure that is
 missing or cannot be read. The routed netlist of a block that finishes is
 copied to ``build/pnr/BLOCK/routed.v`` for the equivalence check.
 
 The whole design is taken as one block, because it reached a clean routed
-layout in 29 to 47 minutes on four cores of a shared host. The table below gives the figures that
-``make pnr`` measured on it. Cells exclude taps, end caps and fillers, and
+layout in 29 to 47 minutes on four cores of a shared host. The table below
+gives the figures that ``make pnr`` measured on it. Cells exclude taps, end caps and fillers, and
 the area includes the 18 RAM macros.
 
 ==============================  =====================
@@ -438,7 +439,6 @@ Figure                          ``tqm_top``
 ==============================  =====================
 Cells after synthesis           455,851
 Cells after routing             550,064
-Hold buffers                    67,042
 RAM macros                      18
 Cell and macro area             103,001 um^2
 Core area                       210,508 um^2
