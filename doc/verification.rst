@@ -56,9 +56,11 @@ beyond, but never above Fs minus the passband edge, so resampling folds no
 noise into the occupied band. A case whose carrier offset leaves no room for
 this filter below Fs is rejected.
 
-The echo presets are taken from Tables 3-4 to 3-6 of "Performance of a 256-QAM
-Demodulator/Equalizer in a Cable Environment". They are listed in the table
-below, with the main path left out.
+The echo presets are the cable channel models of Section 3.8.5 of
+"Performance of a 256-QAM Demodulator/Equalizer in a Cable Environment"
+(CableLabs 1 to 3, the strong reflection and the microreflection ensemble).
+The paper gives no echo phase, so every preset echo has phase 0. They are
+listed in the table below, with the main path left out.
 
 .. list-table:: Echo presets
    :header-rows: 1
@@ -247,6 +249,13 @@ Fs = 20 Msps, 256-QAM channels at 31.4 dB Es/N0, and the rates 5.056941 and
      - 16-QAM at 25 dB, 256-QAM at 5.36 and 1 MBd
      - 60,000
      - nine jumps of +90 or -90 degrees, 5,000 symbols apart from symbol 15,000
+   * - ``cable_cl1``, ``cable_cl2``, ``cable_cl3``, ``cable_refl``,
+       ``cable_micro``
+     - 256-QAM and 64-QAM at 7 MBd and at 1 MBd (Fs/Rs 2.86, presented at
+       20 Msps), all at 31.4 dB and without carrier offset
+     - 60,000
+     - one echo preset each (``cablelabs1``, ``cablelabs2``, ``cablelabs3``,
+       ``strong_reflection``, ``micro_ensemble``)
 
 The bursts of the ``impulse`` case clip the input, as a real converter would,
 and the clipped rails are counted in ``ch<c>.txt``.
@@ -455,8 +464,54 @@ adds the 16 channels of its case.
 
 All SER rows agree with theory within the 0.5 dB allowance. The measured rates
 lie 0.1 to 0.3 dB from theory, which is the adaptation noise of the equalizer
-and the timing jitter of the Gardner loop. The receiver was not run on the
-impairment cases.
+and the timing jitter of the Gardner loop.
+
+Of the impairment cases the receiver was run on the echo cases only, with a
+warm-up of 20,000 symbols as ``tqm_report.py`` runs it. The MER of each
+channel over the remaining 40,000 symbols is given in the table below.
+
+.. list-table:: Floating-point receiver MER on the echo cases (dB)
+   :header-rows: 1
+
+   * - Case
+     - 256-QAM, 7 MBd
+     - 64-QAM, 7 MBd
+     - 256-QAM, 1 MBd
+     - 64-QAM, 1 MBd
+   * - ``cable_cl1``
+     - 23.00
+     - 30.97
+     - 31.16
+     - 31.23
+   * - ``cable_cl2``
+     - 23.25
+     - 31.08
+     - 23.03
+     - 31.11
+   * - ``cable_cl3``
+     - 22.45
+     - 31.11
+     - 31.12
+     - 31.15
+   * - ``cable_refl``
+     - 22.55
+     - 15.27
+     - 30.98
+     - 31.07
+   * - ``cable_micro``
+     - 22.91
+     - 30.41
+     - 31.19
+     - 31.20
+
+The receiver fails on every channel whose echo lies more than two symbols
+behind the main path at 256-QAM (300 ns is 2.1 symbols at 7 MBd and 2,500 ns
+is 2.5 symbols at 1 MBd), and on the -13 dB reflection at 64-QAM and 7 MBd.
+With the main tap at 12 of 16 T/2 taps the FFE spans two symbols behind the
+main tap, so CMA alone cannot remove such an echo, and the decisions are
+too poor for LMS to take over at 6,000 symbols. On those channels the
+receiver's MER is no reference, and a design MER within 0.5 dB of it says
+nothing about the design.
 
 4 Reference Model and Harness
 =============================
@@ -672,6 +727,10 @@ mer256_ci      default       channel 0 of ``mer256`` (7 MBd, Fs/Rs 2.86) over
                              10,000 symbols, MER after 5,000 beats
 ser16_ci to    default       the 7 MBd SER case of each constellation, 8,000
 ser256_ci                    symbols on 16 channels, SER after 4,000 beats
+mer_cl1_ci to  default       the echo cases ``cable_cl1`` to ``cable_micro``
+mer_micro_ci                 over 30,000 symbols, MER after 16,384 beats,
+                             each channel LOCKED within the bound of its
+                             constellation (Section 4.5)
 regs           default,      reset value of every word of the map, unmapped
                no cross      reads and the read of IRQ_SET, write and read-back
                              of every configuration word, every refused write,
@@ -777,6 +836,73 @@ outputs over 4,999 beats, against 31.15 dB of the floating-point receiver.
 the sweep on for the pull-in cases. The model matches the design beat for
 beat on every CI test, and these cases run for hours on the design, so their
 figures in the README come from the model and are marked so.
+
+4.6 Echo Channels
+-----------------
+
+The echo tests run the cases ``cable_cl1`` to ``cable_micro``, one cable
+channel model each, at 256- and 64-QAM and at 7 MBd and 1 MBd. Every channel
+must reach LOCKED within the lock time bound of its constellation (16,384
+symbols at 256-QAM, 12,288 at 64-QAM), and its MER from the MER register and
+from the soft outputs must lie within 0.5 dB of the floating-point receiver
+on the same channel. The CI tests ``mer_cl1_ci`` to ``mer_micro_ci`` run the
+first 30,000 symbols of each case and measure after 16,384 beats. The long
+tests ``mer_cl1`` to ``mer_micro`` run all 60,000 symbols and measure after
+20,000 beats, the warm-up of the floating-point receiver.
+
+The results of the CI tests on the design are listed below. Lock is the
+first LOCKED beat, and the reference is the floating-point receiver of
+Section 3.3.
+
+=============  ===  ====  =====  ======  ========  =========  ==========
+Test           Ch   QAM   Rate   Lock    MER reg   MER soft   Reference
+=============  ===  ====  =====  ======  ========  =========  ==========
+mer_cl1_ci     0    256   7      never   23.67     \-         23.00
+mer_cl1_ci     1    64    7      4,097   30.62     30.75      30.97
+mer_cl1_ci     2    256   1      13,313  31.04     30.83      31.16
+mer_cl1_ci     3    64    1      3,073   30.98     30.95      31.23
+mer_cl2_ci     0    256   7      never   23.53     \-         23.25
+mer_cl2_ci     1    64    7      6,145   30.86     30.71      31.08
+mer_cl2_ci     2    256   1      never   23.62     \-         23.03
+mer_cl2_ci     3    64    1      6,145   30.86     30.89      31.11
+mer_cl3_ci     0    256   7      never   23.40     \-         22.45
+mer_cl3_ci     1    64    7      5,121   30.80     30.76      31.11
+mer_cl3_ci     2    256   1      5,121   30.98     30.77      31.12
+mer_cl3_ci     3    64    1      3,073   30.56     30.84      31.15
+mer_refl_ci    0    256   7      never   22.07     \-         22.55
+mer_refl_ci    1    64    7      never   17.28     \-         15.27
+mer_refl_ci    2    256   1      6,145   30.62     30.53      30.98
+mer_refl_ci    3    64    1      4,097   30.80     30.84      31.07
+mer_micro_ci   0    256   7      never   23.58     \-         22.91
+mer_micro_ci   1    64    7      6,145   30.02     29.95      30.41
+mer_micro_ci   2    256   1      6,145   30.68     30.84      31.19
+mer_micro_ci   3    64    1      3,073   31.37     31.00      31.20
+=============  ===  ====  =====  ======  ========  =========  ==========
+
+Seven of the 20 channels never reach LOCKED: 256-QAM at 7 MBd on every
+model, 64-QAM at 7 MBd under the strong reflection, and 256-QAM at 1 MBd
+under CableLabs 2. Each has an echo more than two symbols behind the main
+path, and each stays in ACQUIRE with its MER register near that of the
+floating-point receiver, which fails on the same channels. ACQUIRE runs CMA
+on the FFE alone, with the DFE off, and with MAIN_TAP at 12 the FFE spans
+only two symbols behind its main tap, so the CMA output never reaches the
+hand-over level. Two locked channels miss the MER target on their MER
+register, which is one window at the end of the run: channel 3 of
+``mer_cl3_ci`` reads 0.59 dB and channel 2 of ``mer_micro_ci`` 0.51 dB
+below the reference, while their soft outputs are 0.31 and 0.35 dB below.
+
+The long tests were run on the model alone (``model_run`` over each case,
+MER after 20,000 symbols). They give the same lock times as the CI tests
+on every channel, and the same seven channels never lock. The soft-output
+MER of the locked channels is 30.04 to 30.98 dB, within 0.37 dB of the
+reference on every one. The MER register, one window at the end of the
+run, reads more than 0.5 dB below the reference on three of them (0.56 dB
+on channel 2 of ``cable_cl3``, 0.51 dB on channel 3 of ``cable_refl`` and
+0.68 dB on channel 1 of ``cable_micro``). With MAIN_TAP set to 6 on the model, which leaves
+five symbols of FFE behind the main tap, every channel of the five cases
+locks within its bound except 256-QAM at 7 MBd under CableLabs 2, whose
+echo of 17.5 symbols only the DFE spans. The 256-QAM channels at 1 MBd then
+lose about 0.7 dB of MER.
 
 5 Test Plan and Coverage
 ========================
