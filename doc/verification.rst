@@ -1142,7 +1142,8 @@ hum_ci             known  ``hum_ci``, 6 % sine, triangle and square hum, MER
 hum_sine to        long   the hum cases, channel stays LOCKED
 hum_square
 cold_early_ci      known  ``cold_early`` with ``--no-save``, dropout leads to
-                          COLD and LOCKED again, no WARM
+                          COLD and LOCKED again within 16,385 symbols of
+                          the loss, no WARM
 warm12             long   ``warm12``, warm reacquisition at +12 % with the
                           sweep on, within 20,000 symbols
 band_edge_ci       ci     ``band_edge`` channels 0 to 3, 16-QAM at ±14 % and
@@ -1180,6 +1181,12 @@ timeout_cold_ci    ci     ``diverge`` over 3,850 symbols, TRACK_TIMEOUT 2
                           (512 symbols), TRACK to COLD without divergence,
                           never LOCKED
 =================  =====  ==================================================
+
+A relock through COLD has the lock time bound of the sequencer chapter,
+counted from the first symbol in ACQUIRE (Loss of Lock Timing in the
+Recovery chapter). The harness counts from the first beat out of lock,
+which is the COLD symbol, so the bound of ``cold_early_ci`` is 16,384
+symbols of 256-QAM plus the COLD slot.
 
 The MER figures, the lock times, the detection and false-alarm rates and the
 counters are measured on the design. The model predicts the same beats and
