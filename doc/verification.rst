@@ -507,9 +507,10 @@ channel over the remaining 40,000 symbols is given in the table below.
 The receiver fails on every channel whose echo lies more than two symbols
 behind the main path at 256-QAM (300 ns is 2.1 symbols at 7 MBd and 2,500 ns
 is 2.5 symbols at 1 MBd), and on the -13 dB reflection at 64-QAM and 7 MBd.
-With the main tap at 12 of 16 T/2 taps the FFE spans two symbols behind the
-main tap, so CMA alone cannot remove such an echo, and the decisions are
-too poor for LMS to take over at 6,000 symbols. On those channels the
+With the main tap 12 T/2 samples behind the newest, the 16-tap FFE spans
+only 1.5 symbols behind its main tap, so CMA alone cannot remove such an
+echo, and the decisions are too poor for LMS to take over at 6,000
+symbols. On those channels the
 receiver's MER is no reference, and a design MER within 0.5 dB of it says
 nothing about the design.
 
@@ -929,24 +930,25 @@ under CableLabs 2. Each has an echo more than two symbols behind the main
 path, and each stays in ACQUIRE with its MER register near that of the
 floating-point receiver, which fails on the same channels. ACQUIRE runs CMA
 on the FFE alone, with the DFE off, and with MAIN_TAP at 12 the FFE spans
-only two symbols behind its main tap, so the CMA output never reaches the
+only 1.5 symbols behind its main tap, so the CMA output never reaches the
 hand-over level. Two locked channels miss the MER target on their MER
 register, which is one window at the end of the run: channel 3 of
 ``mer_cl3_ci`` reads 0.59 dB and channel 2 of ``mer_micro_ci`` 0.51 dB
 below the reference, while their soft outputs are 0.31 and 0.35 dB below.
 
-The long tests were run on the model alone, with the ``model_run``
-program of ``harness.mk`` on each case folder and ``--settle 20000``. They give the same lock times as the CI tests
-on every channel, and the same seven channels never lock. The soft-output
-MER of the locked channels is 30.04 to 30.98 dB, within 0.37 dB of the
-reference on every one. The MER register, one window at the end of the
-run, reads more than 0.5 dB below the reference on three of them (0.56 dB
-on channel 2 of ``cable_cl3``, 0.51 dB on channel 3 of ``cable_refl`` and
-0.68 dB on channel 1 of ``cable_micro``). With MAIN_TAP set to 6 on the model, which leaves
-five symbols of FFE behind the main tap, every channel of the five cases
-locks within its bound except 256-QAM at 7 MBd under CableLabs 2, whose
-echo of 17.5 symbols only the DFE spans. The 256-QAM channels at 1 MBd then
-lose about 0.7 dB of MER.
+The long tests were run on the model alone, with the ``model_run`` program
+of ``harness.mk`` on each case folder and ``--settle 20000``. They give the
+same lock times as the CI tests on every channel, and the same seven
+channels never lock. The soft-output MER of the locked channels is 30.04 to
+30.98 dB, within 0.37 dB of the reference on every one. The MER register,
+one window at the end of the run, reads more than 0.5 dB below the
+reference on three of them (0.56 dB on channel 2 of ``cable_cl3``, 0.51 dB
+on channel 3 of ``cable_refl`` and 0.68 dB on channel 1 of
+``cable_micro``). With MAIN_TAP set to 6 on the model, which leaves 4.5
+symbols of FFE behind the main tap, every channel of the five cases locks
+within its bound except 256-QAM at 7 MBd under CableLabs 2, whose echo of
+17.5 symbols only the DFE spans. The 256-QAM channels at 1 MBd then lose
+about 0.7 dB of MER.
 
 5 Test Plan and Coverage
 ========================
