@@ -845,8 +845,9 @@ these two tests miss on the alignment of that check, a harness fault, and
 not on a target of the design. The same check fails two channels of the
 long ``warm12`` test.
 
-``make test-top-long`` runs ``mer256``, the ten SER cases and the long recovery
-tests under the same targets and prints one table over the measure tests.
+``make test-top-long`` runs ``mer256``, the ten SER cases, the five echo tests
+of Section 4.6 and the long recovery tests under the same targets and prints
+one table over the measure tests.
 
 4.5 Measurements
 ----------------
