@@ -937,8 +937,9 @@ register, which is one window at the end of the run: channel 3 of
 ``mer_cl3_ci`` reads 0.59 dB and channel 2 of ``mer_micro_ci`` 0.51 dB
 below the reference, while their soft outputs are 0.31 and 0.35 dB below.
 
-The long tests were run on the model alone, with the ``model_run`` program
-of ``harness.mk`` on each case folder and ``--settle 20000``. They give the
+The long tests were run on the design (``make top-mer_cl1`` to
+``make top-mer_micro``), and the ``model_run`` program of ``harness.mk``
+with ``--settle 20000`` gives the same figures on the model. They give the
 same lock times as the CI tests on every channel, and the same seven
 channels never lock. The soft-output MER of the locked channels is 30.04 to
 30.98 dB, within 0.37 dB of the reference on every one. The MER register,
