@@ -80,9 +80,16 @@ read_sdc $SDC
 # -----------------------------------------------------------------------------
 # Build and reports
 # -----------------------------------------------------------------------------
-synthesize
-
 file mkdir $OUT_DIR
+
+# A run for the equivalence check keeps its inner stages and the reference
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $::env(SYNTH_STAGES)
+  write_reference -findings $OUT_DIR/$TOP.ref.findings $OUT_DIR/$TOP.ref.v
+} else {
+  synthesize
+}
+
 write_netlist $OUT_DIR/$TOP.v
 report_results                                            > $OUT_DIR/results.txt
 report_checks -path_count 20                              > $OUT_DIR/timing.txt

@@ -31,3 +31,50 @@ synth_lint = gatesyn lint --top $(2) --rules chip --no-latches \
 # -----------------------------------------------------------------------------
 # The script takes its settings from SYNTH_* variables in the environment.
 synth_run = gatesyn $(TOOLS_DIR)synth.tcl
+
+# -----------------------------------------------------------------------------
+# Simulator from X
+# -----------------------------------------------------------------------------
+# $(call sim_run_x,FILE_LIST,TOP,SEED)
+# $(call gate_sim_run_x,FILE_LIST,TOP,SEED)
+# Four-state runs in which every register starts at X. The netlist runs with
+# the cell models' timing off, so that its registers take their inputs at the
+# clock edge as the RTL does.
+sim_run_x      = poppy sim -f $(1) --top $(2) --seed $(3)
+gate_sim_run_x = poppy sim -f $(1) --top $(2) --seed $(3) -nospecify
+
+# $(call sim_verilate,FLAGS,FILE_LIST,OBJ_DIR,SOURCES,LOG)
+# Builds a C++ harness against a netlist with the simulator's own front end.
+sim_verilate = poppy verilate $(1) -f $(2) -Mdir $(3) $(4) > $(5) 2>&1
+
+# -----------------------------------------------------------------------------
+# Equivalence check
+# -----------------------------------------------------------------------------
+# $(call eq_run,WORK_DIR,TOP,REFERENCE,NETLIST,HINTS,LIBS,CLOCK,BUDGET_S,THREADS)
+# REFERENCE, NETLIST and HINTS are given relative to WORK_DIR and must lie one
+# folder below it, because the checker refuses inputs in its own folder and
+# paths through a link. Only exit 0 is a proof: 1 is a difference, and 2 (no
+# answer, a time-out among them) fails as well.
+eq_run = cd $(1) && \
+         { echo "input_paths:"; \
+           echo "  - ['$(strip $(3))', '$(strip $(3)).boxes']"; \
+           echo "  - ['$(strip $(4))', '$(strip $(3)).boxes']"; \
+           echo "verilog_design1_top: '$(strip $(2))'"; \
+           echo "verilog_design2_top: '$(strip $(2))'"; \
+           echo "liberty_files: $(call eq_list,$(6))"; \
+           echo "mode: replace"; \
+           echo "golden_x: free"; \
+           echo "coarse_cells: true"; \
+           echo "clock: ['$(strip $(7))']"; \
+           $(if $(strip $(5)),echo "hints: ['$(strip $(5))']";) \
+           echo "budget_wall_s: $(8)"; \
+           echo "threads: $(9)"; \
+           echo "report_json: eq_report.json"; \
+           echo "log_file: eq.log"; \
+         } > job.yaml && \
+         eqcheck --config job.yaml
+
+eq_comma := ,
+eq_empty :=
+eq_space := $(eq_empty) $(eq_empty)
+eq_list   = [$(subst $(eq_space),$(eq_comma)$(eq_space),$(strip $(1:%='%')))]
