@@ -116,7 +116,7 @@ endef
 
 test:
 	@mkdir -p $(TEST_DIR) && rm -f $(RESULTS) && touch $(RESULTS)
-	@$(MAKE) --no-print-directory -k test-units test-top; status=$$?; \
+	@$(MAKE) --no-print-directory -k test-units test-top xreset-rtl; status=$$?; \
 	passed=$$(grep -c '^pass ' $(RESULTS)); \
 	failed=$$(grep -c -v '^pass ' $(RESULTS)); \
 	if [ $$status -ne 0 ] && [ $$failed -eq 0 ]; then failed=1; fi; \
@@ -177,6 +177,7 @@ synth:
 	SYNTH_LIBS="$(CELL_LIBS) $(MACRO_LIBS)" SYNTH_MACROS="$(RAM_MACROS)" \
 	SYNTH_DONT_USE="$(DONT_USE)" SYNTH_RESET=$(RESET) \
 	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_OUT_DIR=$(SYNTH_DIR) SYNTH_KEEP="$(SYNTH_KEEP)" \
+	SYNTH_STAGES="$(SYNTH_STAGES)" \
 	$(synth_run) 2>&1 | tee $(SYNTH_DIR)/synth.log
 
 # Area of each unit, from a run that keeps the units apart. Its slack and
@@ -185,6 +186,97 @@ SYNTH_UNITS := tqm_reg tqm_ctx tqm_car_mix tqm_tim tqm_agc tqm_eq tqm_car tqm_sl
 
 synth-area:
 	@$(MAKE) --no-print-directory synth SYNTH_DIR=build/synth_area SYNTH_KEEP="$(SYNTH_UNITS)"
+
+# -----------------------------------------------------------------------------
+# Netlist equivalence, outside CI
+# -----------------------------------------------------------------------------
+# make eq synthesizes the design with its inner stages and the reference, then
+# proves the netlist equal to the RTL. Another netlist, such as the routed one,
+# is proved by the same command with EQ_NETLIST, and with EQ_HINTS naming the
+# stages of the synthesis it came from. Inputs from elsewhere are copied into
+# the check's folder, because the checker reads no path through a link.
+EQ_DIR     := build/eq
+EQ_IN      := $(EQ_DIR)/in
+EQ_NETLIST ?= $(EQ_IN)/$(TOP).v
+EQ_HINTS   ?= $(EQ_IN)/stages
+EQ_BUDGET  ?= 5400
+EQ_THREADS ?= 3
+EQ_OWN      = $(if $(filter $(EQ_IN)/%,$(1)),$(1),$(EQ_IN)/given/$(notdir $(1)))
+EQ_CAND    := $(call EQ_OWN,$(EQ_NETLIST))
+EQ_GUIDE   := $(if $(EQ_HINTS),$(call EQ_OWN,$(EQ_HINTS)))
+
+.PHONY: eq eq-synth gate gate-list-check xreset xreset-rtl xreset-gate
+
+$(EQ_IN)/$(TOP).v $(EQ_IN)/$(TOP).ref.v &: rtl/tqm.f $(SDC) $(wildcard rtl/*/*.sv)
+	@$(MAKE) --no-print-directory synth SYNTH_DIR=$(EQ_IN) SYNTH_STAGES=$(EQ_IN)/stages \
+	  SYNTH_THREADS=$(EQ_THREADS)
+
+eq-synth: $(EQ_IN)/$(TOP).v
+
+eq: $(EQ_IN)/$(TOP).ref.v
+	@rm -rf $(EQ_IN)/given
+	@$(if $(filter-out $(EQ_CAND),$(EQ_NETLIST)),mkdir -p $(EQ_IN)/given && cp -L $(EQ_NETLIST) $(EQ_CAND))
+	@$(if $(filter-out $(EQ_GUIDE),$(EQ_HINTS)),mkdir -p $(EQ_IN)/given && cp -rL $(EQ_HINTS) $(EQ_GUIDE))
+	@echo "eq: $(EQ_NETLIST), $$(grep -c -E '^ +[A-Za-z_][A-Za-z0-9_]* +[^ ]+ *\(' $(EQ_CAND)) cell instances"
+	@start=$$SECONDS; \
+	( $(call eq_run,$(EQ_DIR),$(TOP),$(EQ_IN:$(EQ_DIR)/%=%)/$(TOP).ref.v, \
+	    $(EQ_CAND:$(EQ_DIR)/%=%),$(EQ_GUIDE:$(EQ_DIR)/%=%),$(abspath $(CELL_LIBS) $(MACRO_LIBS)), \
+	    clk,$(EQ_BUDGET),$(EQ_THREADS)) ); status=$$?; \
+	echo "eq: exit $$status after $$((SECONDS - start)) s"; \
+	[ $$status -eq 0 ]
+
+# -----------------------------------------------------------------------------
+# Gate-level tests, outside CI but for the RTL run of the reset test
+# -----------------------------------------------------------------------------
+# The netlist runs with the cell models of the kit and the macro models.
+# make gate runs one top-level test on the netlist with the harness and model
+# of make test. GATE_OPTIONS go after the test's own options, so a shorter run
+# is asked for with the harness's --samples and nothing else.
+GATE_DIR     := build/gate
+GATE_NETLIST ?= $(EQ_IN)/$(TOP).v
+GATE_TEST    ?= smoke16
+GATE_OPTIONS ?=
+CELL_MODEL_DIR := $(PLATFORM_DIR)/verilog/stdcell
+CELL_MODELS  := $(wildcard $(CELL_MODEL_DIR)/*RVT*.v) $(CELL_MODEL_DIR)/empty.v
+XRESET_TB    := dv/tb/gate/tqm_xreset_tb.sv
+
+# The list is rewritten only when it changes, so that another netlist rebuilds
+# the harness and the same one does not.
+$(GATE_DIR)/netlist.f: $(GATE_NETLIST) $(MACROS_F) gate-list-check
+	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set" >&2; exit 1; }
+	@test -f $(GATE_NETLIST) || { echo "gate: $(GATE_NETLIST) is missing" >&2; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@printf '%s\n' $(abspath $(CELL_MODELS) $(MACRO_MODELS) $(GATE_NETLIST)) > $@.new
+	@if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; fi
+
+gate-list-check:
+
+$(GATE_DIR)/sim: $(GATE_DIR)/netlist.f $(TOP_SOURCES) $(TOP_HEADERS)
+	@rm -rf $(GATE_DIR)/obj
+	$(call sim_verilate,$(VL_TOP_FLAGS) -o ../sim,$(GATE_DIR)/netlist.f,$(GATE_DIR)/obj, \
+	  $(abspath $(TOP_SOURCES)),$(GATE_DIR)/build.log) || { tail -40 $(GATE_DIR)/build.log; exit 1; }
+
+gate: $(GATE_DIR)/sim $(TOP_STIM_DIR)/$(call top_field,$(GATE_TEST),4)/manifest.txt
+	@start=$$SECONDS; \
+	$(GATE_DIR)/sim --test $(GATE_TEST) --stim $(TOP_STIM_DIR)/$(call top_field,$(GATE_TEST),4) \
+	  --seed $(call top_field,$(GATE_TEST),5) $(call top_options,$(GATE_TEST)) $(GATE_OPTIONS) \
+	  +verilator+rand+reset+2 +verilator+seed+$(call top_field,$(GATE_TEST),5) \
+	  > $(GATE_DIR)/log.txt 2>&1; status=$$?; tail -20 $(GATE_DIR)/log.txt; \
+	echo "gate: exit $$status after $$((SECONDS - start)) s"; \
+	[ $$status -eq 0 ] && grep -qx PASS $(GATE_DIR)/log.txt
+
+# The reset test starts every register at X and holds reset for one edge.
+# Its RTL run takes seconds and is part of make test.
+xreset: xreset-rtl xreset-gate
+
+xreset-rtl:
+	@$(call run_test,xreset-rtl,true,$(call sim_run_x,dv/tb/gate/tb.f,tqm_xreset_tb,$(SEED)))
+
+$(GATE_DIR)/xreset.f: $(GATE_DIR)/netlist.f $(XRESET_TB)
+	@{ cat $<; echo $(abspath $(XRESET_TB)); } > $@
+
+xreset-gate: $(GATE_DIR)/xreset.f
+	@$(call run_test,xreset-gate,true,$(call gate_sim_run_x,$<,tqm_xreset_tb,$(SEED)))
 
 # -----------------------------------------------------------------------------
 # Mutants

@@ -1068,3 +1068,87 @@ back to back around a CH_RESTART write, two cycles before and two cycles after
 the write's access cycle, which is the closest the port allows. The flag must
 read clear before the write, and set after it unless the first sample kept
 shows that the restart had already run.
+
+6 Netlist Checks
+================
+
+The synthesized netlist is checked in three ways: it is proved equal to the
+RTL, it runs one top-level test against the bit-exact model, and it is
+started from X to show that reset brings every control output to a known
+value. The same targets take the routed netlist through a make variable. All
+of them run outside CI except the reset test on the RTL, which is part of
+``make test``.
+
+6.1 Equivalence
+---------------
+
+``make eq`` synthesizes the flat design as ``make synth`` does, keeping the
+inner stages of synthesis and a word-level reference of the RTL, and then
+proves the netlist equal to the reference in the equivalence checker. The
+memory macros are compared at their pins, and ``clk`` is the only clock.
+Each power-up state of the netlist must behave as some power-up state of the
+RTL, and an X of the RTL gives the netlist no freedom. Only a proof passes. A
+difference, an undecided proof, a refused input and a run beyond the wall
+budget all fail.
+
+The variables of the target are listed below. A routed netlist is proved by
+the same command, with ``EQ_NETLIST`` naming it and ``EQ_HINTS`` naming the
+stages of the synthesis run that it came from (empty for none). Files from
+outside ``build/eq/in`` are copied there first, because the checker reads its
+inputs only from a folder below its own and through no link.
+
+==============  ===================================  ===========================
+Variable        Default                              Meaning
+==============  ===================================  ===========================
+``EQ_NETLIST``  ``build/eq/in/tqm_top.v``            netlist to prove
+``EQ_HINTS``    ``build/eq/in/stages``               stages of its synthesis
+``EQ_BUDGET``   5400                                 wall budget in seconds
+``EQ_THREADS``  3                                    threads of synthesis and
+                                                     of the proof
+==============  ===================================  ===========================
+
+6.2 Gate-Level Test
+-------------------
+
+``make gate`` builds the top-level harness of Section 4.3 against the
+netlist, with the cell models of the ASAP7 kit and the memory macro models,
+and runs ``smoke16`` with its seed and options from the test list. Every beat
+is compared with the bit-exact model exactly as in ``make test``, and the
+status check at the end is the same. ``GATE_NETLIST`` names another netlist
+and ``GATE_TEST`` another test. ``GATE_OPTIONS`` are appended to the test's
+own options, so a shorter run is asked for with ``--samples`` and the
+comparison is never relaxed.
+
+6.3 Reset From X
+----------------
+
+``dv/tb/gate/tqm_xreset_tb.sv`` starts the design in a four-state run with
+every register and memory at X. It holds ``rst_n`` low for one rising edge,
+which is the whole reset of the Interface Specification, and checks
+``s_axis_tready``, ``m_axis_tvalid``, ``pready``, ``pslverr`` and ``irq`` for
+X or Z in every cycle from the one after that edge. ``prdata`` is checked in
+the cycle that completes each read, where APB defines it. An access that
+does not complete within 16 cycles fails. The phases of the run are listed
+below.
+
+=========  ======  ============================================================
+Phase      Cycles  Activity
+=========  ======  ============================================================
+idle       300     input beats for random channels, all disabled, at up to
+                   one per cycle, and random output ready
+registers  about   reads of ID (must be 0x5451414D), BUILD, DIS_COUNT and MODE
+           300     of channel 0 (must be its reset value), a MODE write read
+                   back, a write to ID and a read of an unmapped address
+                   (both must end with ``pslverr``), an interrupt cause set
+                   and cleared through IRQ_ENABLE, IRQ_SET and IRQ_STATUS,
+                   with ``irq`` checked after each
+idle       300     as the first phase
+one        3,000   channel 0 enabled and fed one beat every 24 cycles (20 Msps),
+channel            then its STATE read and the channel disabled
+idle       300     no input
+=========  ======  ============================================================
+
+``make xreset-rtl`` runs it on the RTL and ``make xreset-gate`` on the
+netlist, which runs with the cell models' specify blocks off so that its
+registers take their inputs at the clock edge. A run of the same testbench
+without the reset edge fails on both, with ``m_axis_tvalid`` and ``irq`` at X.
