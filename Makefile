@@ -195,7 +195,7 @@ synth-area:
 # is proved by the same command with EQ_NETLIST, and with EQ_HINTS naming the
 # stages of the synthesis it came from. Inputs from elsewhere are copied into
 # the check's folder, because the checker reads no path through a link.
-EQ_DIR     := build/eq
+EQ_DIR     ?= build/eq
 EQ_IN      := $(EQ_DIR)/in
 EQ_NETLIST ?= $(EQ_IN)/$(TOP).v
 EQ_HINTS   ?= $(EQ_IN)/stages
