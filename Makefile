@@ -201,6 +201,7 @@ EQ_NETLIST ?= $(EQ_IN)/$(TOP).v
 EQ_HINTS   ?= $(EQ_IN)/stages
 EQ_BUDGET  ?= 5400
 EQ_THREADS ?= 3
+EQ_RSS_GB  ?= 10
 EQ_OWN      = $(if $(filter $(EQ_IN)/%,$(1)),$(1),$(EQ_IN)/given/$(notdir $(1)))
 EQ_CAND    := $(call EQ_OWN,$(EQ_NETLIST))
 EQ_GUIDE   := $(if $(EQ_HINTS),$(call EQ_OWN,$(EQ_HINTS)))
@@ -221,7 +222,7 @@ eq: $(EQ_IN)/$(TOP).ref.v
 	@start=$$SECONDS; \
 	( $(call eq_run,$(EQ_DIR),$(TOP),$(EQ_IN:$(EQ_DIR)/%=%)/$(TOP).ref.v, \
 	    $(EQ_CAND:$(EQ_DIR)/%=%),$(EQ_GUIDE:$(EQ_DIR)/%=%),$(abspath $(CELL_LIBS) $(MACRO_LIBS)), \
-	    clk,$(EQ_BUDGET),$(EQ_THREADS)) ); status=$$?; \
+	    clk,$(EQ_BUDGET),$(EQ_THREADS),$(RESET),$(EQ_RSS_GB)) ); status=$$?; \
 	echo "eq: exit $$status after $$((SECONDS - start)) s"; \
 	[ $$status -eq 0 ]
 

@@ -1086,8 +1086,8 @@ of them run outside CI except the reset test on the RTL, which is part of
 inner stages of synthesis and a word-level reference of the RTL, and then
 proves the netlist equal to the reference in the equivalence checker. The
 memory macros are compared at their pins, and ``clk`` is the only clock.
-Each power-up state of the netlist must behave as some power-up state of the
-RTL, and an X of the RTL gives the netlist no freedom. Only a proof passes. A
+After one edge with ``rst_n`` low, each state of the netlist must behave as
+some state of the RTL, and an X of the RTL gives the netlist no freedom. Only a proof passes. A
 difference, an undecided proof, a refused input and a run beyond the wall
 budget all fail.
 
@@ -1105,6 +1105,8 @@ Variable        Default                              Meaning
 ``EQ_BUDGET``   5400                                 wall budget in seconds
 ``EQ_THREADS``  3                                    threads of synthesis and
                                                      of the proof
+``EQ_RSS_GB``   10                                   memory budget of the proof
+``EQ_DIR``      ``build/eq``                         folder of the check
 ==============  ===================================  ===========================
 
 6.2 Gate-Level Test
