@@ -1154,3 +1154,32 @@ idle       300     no input
 netlist, which runs with the cell models' specify blocks off so that its
 registers take their inputs at the clock edge. A run of the same testbench
 without the reset edge fails on both, with ``m_axis_tvalid`` and ``irq`` at X.
+
+6.4 Results
+-----------
+
+The results are listed below. The flat netlist is that of ``make synth``
+(455,851 cells and 96,546 registers), and the routed one is a layout trial of
+the slicer unit alone, proved with ``TOP=tqm_slc`` and ``EQ_NETLIST`` naming
+it. The runs shared the host with other work, so their times are only a
+guide.
+
+==================  ======================================  ===================
+Check               Result                                  Make target
+==================  ======================================  ===================
+equivalence, flat   not proved, which fails: no answer      ``make eq``
+netlist             (exit 2) within a budget of 2,280 s
+                    with the reset in the job, and none
+                    after 3,641 s without it
+equivalence,        proved equal to the RTL of ``tqm_slc``  ``make eq``
+routed slicer       in 5 s, 2,980 instances with fill and
+                    tap cells
+gate-level test     ``smoke16`` in full, 644,268 cycles      ``make gate``
+                    and 28,785 beats, every beat equal to
+                    the model, the same counts as the RTL,
+                    in 2,362 s (273 cycles/s)
+reset from X, RTL   4,040 cycles checked, 7 reads, 25       ``make xreset-rtl``
+                    beats, no X, in 5 s
+reset from X,       the same counts, no X, in 106 s         ``make xreset-gate``
+netlist
+==================  ======================================  ===================
