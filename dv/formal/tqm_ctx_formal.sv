@@ -270,9 +270,9 @@ module tqm_ctx_formal
   end
 
   always_comb begin
-    if (rst_n && slot.valid) assert (phase_q == '0);
-    if (rst_n && mine_now) assert (since_q >= 7'(LWb));
-    if (rst_n && slot.valid) assert (32'(slot.slot.ch) < Channels);
+    if (rst_n && slot.valid) a_issue_phase : assert (phase_q == '0);
+    if (rst_n && mine_now) a_spacing : assert (since_q >= 7'(LWb));
+    if (rst_n && slot.valid) a_issue_channel : assert (32'(slot.slot.ch) < Channels);
   end
 
   // ---------------------------------------------------------------------------
@@ -305,18 +305,21 @@ module tqm_ctx_formal
     else if (mine_at(TCoefSave) && init_q[TCoefSave-1]) saved_flag_q <= 1'b0;
   end
 
-  always_comb begin
-    for (int s = 0; s < NumSeg; s++) begin
-      if (rst_n) assert (seg_rd_valid[s] == any_at(SegRd[s] + 1));
+  for (genvar s = 0; s < NumSeg; s++) begin : g_seg
+    always_comb begin
+      if (rst_n) a_read_valid : assert (seg_rd_valid[s] == any_at(SegRd[s] + 1));
       if (rst_n && mine_at(SegRd[s] + 1)) begin
         if (s == SegCoef && restore_q[SegRd[s]]) begin
-          if (saved_row_valid_q) assert (seg_rd_data[s] == saved_q);
+          if (saved_row_valid_q) a_read_saved : assert (seg_rd_data[s] == saved_q);
         end else if (shadow_valid_q[s]) begin
-          assert (seg_rd_data[s] == shadow_q[s]);
+          a_read_row : assert (seg_rd_data[s] == shadow_q[s]);
         end
       end
     end
-    if (rst_n) assert (mode.saved_valid[watch] == saved_flag_q);
+  end
+
+  always_comb begin
+    if (rst_n) a_saved_valid : assert (mode.saved_valid[watch] == saved_flag_q);
   end
 
 endmodule
