@@ -31,6 +31,20 @@ TIMEOUT      := timeout $(TEST_TIMEOUT)
 VL_TB_FLAGS := --binary --timing --assert -Wno-fatal \
                --x-assign unique --x-initial unique
 
+# The Verilator builds of the tests carry line, branch and cover-point
+# coverage, and every run writes its data beside its log, so that make
+# coverage merges what make test ran instead of building and running it all
+# again. COVER=0 builds without it, in folders of their own.
+COVER      ?= 1
+COV_FLAGS  := --coverage-line --coverage-user
+COV_BIND   := dv/coverage/tqm_cover.sv
+COV_DUMP   := dv/coverage/tqm_cover_dump.cpp
+cover_on    = $(filter 1,$(COVER))
+cover_flags = $(if $(cover_on),$(COV_FLAGS))
+cover_bind  = $(if $(cover_on),$(COV_BIND))
+# $(call cover_file,RUN)
+cover_file  = $(if $(cover_on),+verilator+coverage+file+$(TEST_DIR)/$(1)/coverage.dat)
+
 # -----------------------------------------------------------------------------
 # Synthesis, ASAP7 slow corner
 # -----------------------------------------------------------------------------
@@ -56,13 +70,14 @@ SYNTH_THREADS ?= 8
 # -----------------------------------------------------------------------------
 # Every step runs even after a failure, so that one run reports all of them.
 # Each step closes with its verdict and wall-clock seconds, and the last line
-# counts the steps.
+# counts the steps. The coverage step merges the data that the test step has
+# just written.
 ci:
 	@passed=0; failed=0; \
 	for step in lint test elab formal coverage mutants; do \
 	  jobs=1; [ $$step = formal ] && jobs=2; [ $$step = test ] && jobs=4; \
 	  start=$$SECONDS; \
-	  if $(MAKE) --no-print-directory -k -j$$jobs $$step; then passed=$$((passed + 1)); verdict=passed; \
+	  if $(MAKE) --no-print-directory -k -j$$jobs $$step COV_REUSE=1; then passed=$$((passed + 1)); verdict=passed; \
 	  else failed=$$((failed + 1)); verdict=failed; fi; \
 	  echo "ci: step $$step $$verdict in $$((SECONDS - start)) s"; \
 	done; \
@@ -101,6 +116,7 @@ lint-%: rtl/%.f
 # or a time-out is recorded apart from a failure, and both count as failed.
 define run_test
 mkdir -p $(TEST_DIR)/$(1); \
+rm -f $(TEST_DIR)/$(1)/coverage.dat; \
 log=$(TEST_DIR)/$(1)/log.txt; \
 if ! $(TIMEOUT) $(2) > $$log 2>&1; then \
   verdict=error; \
@@ -127,9 +143,10 @@ test-units: $(foreach unit,$(UNIT_TBS),tb-vl-$(unit) tb-sim-$(unit))
 
 tb-vl-%:
 	@$(call run_test,vl-$*, \
-	  verilator $(VL_TB_FLAGS) -f $(TB_DIR)/$*/tb.f --top-module tqm_$*_tb \
-	    -Mdir $(TEST_DIR)/vl-$*/obj -o sim, \
-	  $(TEST_DIR)/vl-$*/obj/sim +verilator+rand+reset+2 +verilator+seed+$(SEED))
+	  verilator $(VL_TB_FLAGS) $(cover_flags) -f $(TB_DIR)/$*/tb.f $(cover_bind) --top-module tqm_$*_tb \
+	    -Mdir $(TEST_DIR)/vl-$*/obj$(if $(cover_on),,-plain) -o sim, \
+	  $(TEST_DIR)/vl-$*/obj$(if $(cover_on),,-plain)/sim +verilator+rand+reset+2 \
+	    +verilator+seed+$(SEED) $(call cover_file,vl-$*))
 
 tb-sim-%:
 	@$(call run_test,sim-$*, \

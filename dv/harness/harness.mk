@@ -17,7 +17,7 @@ TOP_HEADERS   := $(wildcard dv/harness/*.h) $(wildcard dv/model/*.h)
 TOP_JOBS      ?= $(shell nproc)
 TOP_TEST_JOBS ?= 4
 TOP_THREADS   ?= 1
-TOP_SIM_DIR   := $(TOP_DIR)$(if $(filter-out 1,$(TOP_THREADS)),/threads$(TOP_THREADS))
+TOP_SIM_DIR    = $(TOP_DIR)$(if $(cover_on),,/plain)$(if $(filter-out 1,$(TOP_THREADS)),/threads$(TOP_THREADS))
 TOP_KNOWN     := $(TEST_DIR)/known.txt
 
 VL_TOP_FLAGS := --cc --exe --build -j $(TOP_JOBS) --assert -Wno-fatal \
@@ -42,14 +42,15 @@ TOP_LONG_MEASURE := $(shell awk '!/^\#/ && $$2 == "long" && / --measure/ { print
 # -----------------------------------------------------------------------------
 # A multithreaded simulator only pays on a host with idle cores, and it slows
 # down by far more than its thread count when the host is oversubscribed.
-$(TOP_SIM_DIR)/%/sim: $(TOP_FILELISTS)/%.f $(TOP_SOURCES) $(TOP_HEADERS) $(wildcard rtl/*/*.sv rtl/*/*/*.sv)
+$(TOP_SIM_DIR)/%/sim: $(TOP_FILELISTS)/%.f $(TOP_SOURCES) $(TOP_HEADERS) $(wildcard rtl/*/*.sv rtl/*/*/*.sv) \
+                      $(if $(cover_on),$(COV_BIND) $(COV_DUMP))
 	@mkdir -p $(TOP_SIM_DIR)/$*
 	@# The generated makefile does not follow the harness and model headers, so
 	@# their objects are removed whenever a source or header has changed.
 	@rm -f $(TOP_SIM_DIR)/$*/obj/tqm_*.o
-	verilator $(VL_TOP_FLAGS) $(if $(filter-out 1,$(TOP_THREADS)),--threads $(TOP_THREADS)) \
-	  -f $< -f $(TOP_MACROS) -Mdir $(TOP_SIM_DIR)/$*/obj -o ../sim \
-	  $(abspath $(TOP_SOURCES)) > $(TOP_SIM_DIR)/$*/build.log 2>&1 \
+	verilator $(VL_TOP_FLAGS) $(cover_flags) $(if $(filter-out 1,$(TOP_THREADS)),--threads $(TOP_THREADS)) \
+	  -f $< -f $(TOP_MACROS) $(cover_bind) -Mdir $(TOP_SIM_DIR)/$*/obj -o ../sim \
+	  $(abspath $(TOP_SOURCES) $(if $(cover_on),$(COV_DUMP))) > $(TOP_SIM_DIR)/$*/build.log 2>&1 \
 	  || { tail -40 $(TOP_SIM_DIR)/$*/build.log; exit 1; }
 
 # Model alone on a stimulus folder, for tuning presets without the design
@@ -89,7 +90,8 @@ top_run = $(if $(filter --measure,$(call top_options,$(1))), \
           $(TOP_SIM_DIR)/$(call top_field,$(1),3)/sim --test $(1) \
             --stim $(TOP_STIM_DIR)/$(call top_field,$(1),4) \
             --seed $(call top_field,$(1),5) $(call top_options,$(1)) \
-            +verilator+rand+reset+2 +verilator+seed+$(call top_field,$(1),5)
+            +verilator+rand+reset+2 +verilator+seed+$(call top_field,$(1),5) \
+            $(call cover_file,top-$(1))
 
 define top_test_rule
 top-$(1):
@@ -115,10 +117,10 @@ $(foreach test,$(TOP_KNOWN_TESTS),$(eval $(call top_known_rule,$(test))))
 # The simulators and stimulus of a batch are made first, one at a time, so that
 # tests running in parallel never make the same target. A build that fails
 # here is tried again by each test that needs it, which records the error.
-top_batch = $(MAKE) --no-print-directory -k \
+top_batch = $(MAKE) --no-print-directory -k COVER=$(COVER) \
               $(sort $(foreach test,$(1),$(TOP_SIM_DIR)/$(call top_field,$(test),3)/sim \
                                          $(TOP_STIM_DIR)/$(call top_field,$(test),4)/manifest.txt)); \
-            $(MAKE) --no-print-directory -k -j$(TOP_TEST_JOBS) $(1:%=top-%)
+            $(MAKE) --no-print-directory -k -j$(TOP_TEST_JOBS) COVER=$(COVER) $(1:%=top-%)
 
 test-top:
 	@$(call top_batch,$(TOP_CI_TESTS) $(TOP_KNOWN_TESTS)); status=$$?; \
@@ -129,6 +131,8 @@ test-top:
 # 420,000 symbols take about 30 minutes each.
 TOP_LONG_TIMEOUT ?= 3600
 
+# The long runs need no coverage data and run a plain build
+test-top-long: COVER = 0
 test-top-long:
 	@mkdir -p $(TEST_DIR) && touch $(RESULTS)
 	@export TEST_TIMEOUT=$(TOP_LONG_TIMEOUT); $(call top_batch,$(TOP_LONG_TESTS)); status=$$?; \
