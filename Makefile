@@ -169,19 +169,25 @@ elab-%: rtl/%.f
 	@$(call synth_lint,$<,$(TOP),$(CLOCK_GATE),build/elab/$*.log,$(MACRO_MODELS))
 
 # -----------------------------------------------------------------------------
-# Formal proofs of the context store. CI proves two channels. The proof at
-# three channels takes longer than CI's budget allows with nine segments, so
-# it runs on request (make formal FORMAL_TASKS="ch2 ch3").
+# Formal proofs of the context store
 # -----------------------------------------------------------------------------
-FORMAL_TASKS ?= ch2
-FORMAL_DIR   := build/formal
+# CI proves every property group at two and at three channels, each group as
+# a task of its own. Each task has its own work folder and status database,
+# because tasks that share a prefix also share the database and break each
+# other's runs.
+FORMAL_GROUPS  := seg3 issue saved seg0 seg1 seg2 seg4 seg5 seg6 seg7 seg8
+FORMAL_TASKS   ?= $(foreach channels,ch3 ch2,$(FORMAL_GROUPS:%=$(channels)_%))
+FORMAL_DIR     := build/formal
+FORMAL_TIMEOUT ?= 3600
 
 formal: $(FORMAL_TASKS:%=formal-%)
 
 formal-%:
-	@mkdir -p $(FORMAL_DIR)
-	@sby -f --prefix $(FORMAL_DIR)/tqm_ctx dv/formal/tqm_ctx.sby $* > $(FORMAL_DIR)/$*.log 2>&1; \
-	status=$$?; tail -1 $(FORMAL_DIR)/$*.log; \
+	@rm -rf $(FORMAL_DIR)/$* && mkdir -p $(FORMAL_DIR)/$*
+	@start=$$SECONDS; \
+	timeout $(FORMAL_TIMEOUT) sby -f --prefix $(FORMAL_DIR)/$*/tqm_ctx dv/formal/tqm_ctx.sby $* \
+	  > $(FORMAL_DIR)/$*.log 2>&1; \
+	status=$$?; echo "$*: $$(tail -1 $(FORMAL_DIR)/$*.log) in $$((SECONDS - start)) s"; \
 	grep -q 'DONE (PASS' $(FORMAL_DIR)/$*.log && [ $$status -eq 0 ]
 
 # -----------------------------------------------------------------------------
