@@ -20,10 +20,14 @@ TOP_THREADS   ?= 1
 TOP_SIM_DIR    = $(TOP_DIR)$(if $(cover_on),,/plain)$(if $(filter-out 1,$(TOP_THREADS)),/threads$(TOP_THREADS))
 TOP_KNOWN     := $(TEST_DIR)/known.txt
 
-VL_TOP_FLAGS := --cc --exe --build -j $(TOP_JOBS) --assert -Wno-fatal \
-                --x-assign unique --x-initial unique --top-module $(TOP) \
-                -CFLAGS "-O2 -std=c++17 -I$(abspath dv/model) -I$(abspath dv/harness)" \
-                -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+# -O1 builds about a quarter faster than -O2 and simulates about 8% slower,
+# which pays for a build that serves one short run, as in a mutant row. The
+# level is not part of the build folder, so set it only in a fresh tree.
+TOP_OPT       ?= -O2
+VL_TOP_FLAGS   = --cc --exe --build -j $(TOP_JOBS) --assert -Wno-fatal \
+                 --x-assign unique --x-initial unique --top-module $(TOP) \
+                 -CFLAGS "$(TOP_OPT) -std=c++17 -I$(abspath dv/model) -I$(abspath dv/harness)" \
+                 -MAKEFLAGS "OPT_FAST=$(TOP_OPT) OPT_SLOW=-O1 OPT_GLOBAL=$(TOP_OPT)"
 
 # $(call top_field,TEST,COLUMN)
 top_field = $(shell awk '$$1 == "$(1)" { print $$$(2) }' $(TOP_LIST))

@@ -9,6 +9,7 @@ table=$root/dv/mutants/mutants.tsv
 waivers=$root/dv/mutants/waivers.tsv
 proved=$root/dv/mutants/equivalent.tsv
 jobs=${MUTANT_JOBS:-4}
+build_jobs=${MUTANT_BUILD_JOBS:-$(( ($(nproc) + jobs - 1) / jobs ))}
 
 # -----------------------------------------------------------------------------
 # Rows to run
@@ -21,6 +22,12 @@ if [ ${#ids[@]} -eq 0 ]; then
   echo "run.sh: the mutant table has no rows" >&2
   exit 1
 fi
+
+# Rows of top-level tests start first, because their builds take longest
+mapfile -t ids < <(for id in "${ids[@]}"; do
+  awk -F'\t' -v id="$id" '$1 == id { print ($8 ~ /^top-/ ? 0 : 1) "\t" id; found = 1 }
+    END { if (!found) print 1 "\t" id }' "$table"
+done | sort -s -k1,1n | cut -f2)
 
 # -----------------------------------------------------------------------------
 # One mutant
@@ -65,7 +72,9 @@ run_mutant() {
     return
   fi
 
-  make -C "$copy" --no-print-directory "$test" > "$copy/mutant.log" 2>&1 || true
+  # The verdict needs no coverage data, and a top-level build serves one run
+  make -C "$copy" --no-print-directory COVER=0 TOP_OPT=-O1 TOP_JOBS="$build_jobs" "$test" \
+    > "$copy/mutant.log" 2>&1 || true
   results=$copy/build/test/results.txt
   if [ ! -s "$results" ] || grep -q -E '^(error|timeout) ' "$results"; then
     echo "not-run $id (build error or time-out, see build/mutants/$id/mutant.log)"
@@ -87,7 +96,7 @@ report=$root/build/mutants/report.txt
 mkdir -p "$(dirname "$report")"
 : > "$report"
 export -f run_mutant
-export root table waivers proved
+export root table waivers proved build_jobs
 printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash -c 'run_mutant {}' | tee -a "$report"
 
 killed=$(grep -c '^killed ' "$report" || true)
