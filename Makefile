@@ -70,14 +70,17 @@ SYNTH_THREADS ?= 8
 # -----------------------------------------------------------------------------
 # Every step runs even after a failure, so that one run reports all of them.
 # Each step closes with its verdict and wall-clock seconds, and the last line
-# counts the steps. The coverage step merges the data that the test step has
-# just written.
+# counts the steps. Every step may use all CI_JOBS cores. The coverage step
+# merges the data that the test step has just written.
+CI_JOBS ?= $(shell nproc)
+
 ci:
 	@passed=0; failed=0; \
 	for step in lint test elab formal coverage mutants; do \
-	  jobs=1; [ $$step = formal ] && jobs=2; [ $$step = test ] && jobs=4; \
 	  start=$$SECONDS; \
-	  if $(MAKE) --no-print-directory -k -j$$jobs $$step COV_REUSE=1; then passed=$$((passed + 1)); verdict=passed; \
+	  if $(MAKE) --no-print-directory -k -j$(CI_JOBS) $$step COV_REUSE=1 \
+	       TOP_TEST_JOBS=$(CI_JOBS) MUTANT_JOBS=$(CI_JOBS); \
+	  then passed=$$((passed + 1)); verdict=passed; \
 	  else failed=$$((failed + 1)); verdict=failed; fi; \
 	  echo "ci: step $$step $$verdict in $$((SECONDS - start)) s"; \
 	done; \

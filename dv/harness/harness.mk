@@ -126,8 +126,9 @@ top_batch = $(MAKE) --no-print-directory -k COVER=$(COVER) \
                                          $(TOP_STIM_DIR)/$(call top_field,$(test),4)/manifest.txt)); \
             $(MAKE) --no-print-directory -k -j$(TOP_TEST_JOBS) COVER=$(COVER) $(1:%=top-%)
 
+# The known tests are the longest, so they start first and do not trail
 test-top:
-	@$(call top_batch,$(TOP_CI_TESTS) $(TOP_KNOWN_TESTS)); status=$$?; \
+	@$(call top_batch,$(TOP_KNOWN_TESTS) $(TOP_CI_TESTS)); status=$$?; \
 	cat /dev/null $(TOP_KNOWN_TESTS:%=$(TEST_DIR)/top-%/verdict.txt) > $(TOP_KNOWN); \
 	exit $$status
 
