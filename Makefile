@@ -175,10 +175,10 @@ elab-%: rtl/%.f
 # Formal proofs of the context store
 # -----------------------------------------------------------------------------
 # CI proves every property group at two and at three channels, each group as
-# a task of its own. Each task has its own work folder and status database,
+# a task of its own, the longest first. Each task has its own work folder and status database,
 # because tasks that share a prefix also share the database and break each
 # other's runs.
-FORMAL_GROUPS  := seg3 issue saved seg0 seg1 seg2 seg4 seg5 seg6 seg7 seg8
+FORMAL_GROUPS  := seg5 issue seg3 seg4 seg2 seg0 seg7 seg8 seg1 seg6 saved
 FORMAL_TASKS   ?= $(foreach channels,ch3 ch2,$(FORMAL_GROUPS:%=$(channels)_%))
 FORMAL_DIR     := build/formal
 FORMAL_TIMEOUT ?= 3600

@@ -10,7 +10,9 @@
 # segment, in the order of tqm_ctx_formal) or saved (the saved-valid flag).
 # Each group proves in a fraction of the time of the whole, and the groups run
 # in parallel. A group fails when it does not keep exactly its own assertions,
-# so that a renamed label cannot leave an empty proof that passes.
+# so that a renamed label cannot leave an empty proof that passes. A failing
+# group ends in ERROR without a trace, because the witness conversion fails
+# on the reduced model, so the trace comes from the task of all assertions.
 
 [tasks]
 ch2 pdr
