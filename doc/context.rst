@@ -372,11 +372,13 @@ A checker bound to ``tqm_ctx`` asserts the stream handshakes, the issue
 spacing of 56 cycles per channel, the write row of every segment, a balance
 within 0 to 32, sample conservation per channel (accepted = consumed +
 balance + flushed), the RAM phase rule, the queue bounds, and the order of
-each channel's beats on the output. A formal proof at two channels (in CI)
-and at three channels (on request), with
-every input free and two-bit segments in flop arrays, shows that slots issue
-only in phase 0, that a channel issues no sooner than 56 cycles after its last
-issue, and that context is isolated. For isolation one freely chosen channel is
-watched, and every segment read of it (the saved COEF row on a restore slot)
-must return what its own last slot wrote, while ``rd_valid`` follows the
-segment's read offset and ``mode.saved_valid`` follows Section 9.3.
+each channel's beats on the output. A formal proof at two and at three
+channels (both in CI), with every input free and two-bit segments in flop
+arrays, shows that slots issue only in phase 0, that a channel issues no
+sooner than 56 cycles after its last issue, and that context is isolated. For
+isolation one freely chosen channel is watched, and every segment read of it
+(the saved COEF row on a restore slot) must return what its own last slot
+wrote, while ``rd_valid`` follows the segment's read offset and
+``mode.saved_valid`` follows Section 9.3. The checker holds a concurrent
+assertion for each proved property as well, checked on every channel in the
+unit testbench.

@@ -619,11 +619,13 @@ status words of channel C in flight with the model's symbol by symbol, and
 sides. ``--channel C`` keeps only the listed channels of a case, and
 ``--samples N`` cuts every channel to its first N samples.
 
-The simulators are built with one thread at -O2. ``make test-top`` first
-builds the simulators and the stimulus of its tests one at a time, and then
-runs ``TOP_TEST_JOBS`` tests at once (4 by default), each on one thread.
-``make test-top-long`` runs its tests in the same way. ``TOP_THREADS=N``
-builds simulators with N threads in a folder of their own.
+The simulators are built with one thread at -O2, and with coverage unless
+``COVER=0`` is given (Section 5.1). ``make test-top`` first builds the
+simulators and the stimulus of its tests one at a time, and then runs
+``TOP_TEST_JOBS`` tests at once (4 by default, one per core in ``make ci``),
+each on one thread. ``make test-top-long`` runs its tests in the same way, on
+builds without coverage. ``TOP_THREADS=N`` builds simulators with N threads
+in a folder of their own.
 
 The following table gives the speed of ``smoke16`` (seed 1, 644,268 cycles,
 ``make top-smoke16``) for each way of building the simulator. The runs of a
@@ -648,9 +650,8 @@ minutes, because every thread waits whenever another one is descheduled. The
 profile-guided build needs a second build and a training run, which cost more
 than its gain of under 10% saves. The harness itself takes about 1% of a run.
 
-With ``TOP_TEST_JOBS=3`` on the same host, shared with other runs, ``make
-test`` took about 34 minutes for its 45 tests and 13 known tests, builds
-included. ``make ci`` prints the time of each of its steps.
+``make ci`` prints the time of each of its steps, and Section 7.3 gives
+them.
 
 4.4 Tests
 ---------
@@ -784,11 +785,19 @@ figures in the README come from the model and are marked so.
 5.1 Coverage Runs
 -----------------
 
-``make coverage`` rebuilds the unit testbenches of ``UNIT_TBS`` and the
-top-level tests of group ``ci`` with line coverage and user cover points in
-Verilator. Toggle coverage is off, and the branch points are those that
-Verilator adds with line coverage, which are an ``if`` without ``else`` and
-both arms of every conditional operator. The top-level builds also read
+The Verilator builds of ``make test`` carry line coverage and the user cover
+points, and every Verilator run writes its data to ``coverage.dat`` beside its
+log in ``build/test``. ``make coverage`` merges the data of the unit
+testbenches of ``UNIT_TBS`` (runs ``vl-ctx`` to ``vl-sup``) and of the
+top-level tests of group ``ci``. Within ``make ci`` it takes the data that the
+test step has just written (``COV_REUSE=1``), and called alone it makes those
+runs first. The runs of the simulator and the known tests are not counted.
+``COVER=0`` builds without coverage, into folders of their own, which the
+mutant runs and ``make test-top-long`` use.
+
+Toggle coverage is off, and the branch points are those that Verilator adds
+with line coverage, which are an ``if`` without ``else`` and both arms of
+every conditional operator. The Verilator builds also read
 ``dv/coverage/tqm_cover.sv``, which binds the cover points into ``tqm_top``
 and ``tqm_ctx``. The context store points are bound into ``tqm_ctx``, so the
 context unit testbench counts towards them as well. The harness has its own
@@ -829,8 +838,8 @@ an excluded file must be followed by a check of its rows.
 -------------
 
 The features of the plan, their cover points and the runs that hit them are
-listed below. A run named ``unit-ctx`` is the context unit testbench, and the
-other names are top-level tests.
+listed below. A run named ``vl-ctx`` is the context unit testbench in
+Verilator, and the other names are top-level tests.
 
 ========================  =========================  ===========================
 Feature                   Cover point                Test
@@ -844,17 +853,17 @@ OFF decided               ``state_off_c``            disable
 ACQUIRE decided           ``state_acquire_c``        every top-level test
 TRACK decided             ``state_track_c``          every top-level test
 LOCKED decided            ``state_locked_c``         every top-level test
-restart while in flight   ``restart_in_flight_c``    unit-ctx
-restart on an input beat  ``restart_on_beat_c``      unit-ctx
-output queue full         ``queue_full_c``           nosnap, unit-ctx
-beat dropped              ``queue_drop_c``           nosnap, unit-ctx
-DROP flag delivered       ``drop_flag_out_c``        nosnap, unit-ctx
-input overflow            ``input_overflow_c``       unit-ctx
+restart while in flight   ``restart_in_flight_c``    vl-ctx
+restart on an input beat  ``restart_on_beat_c``      vl-ctx
+output queue full         ``queue_full_c``           nosnap, vl-ctx
+beat dropped              ``queue_drop_c``           nosnap, vl-ctx
+DROP flag delivered       ``drop_flag_out_c``        nosnap, vl-ctx
+input overflow            ``input_overflow_c``       vl-ctx
 disabled-channel sample   ``disabled_sample_c``      every top-level test
 init slot                 ``init_slot_c``            every top-level test
 save slot                 ``save_slot_c``            ser16_ci to ser128_ci
-restore slot              ``restore_slot_c``         unit-ctx
-freeze slot               ``freeze_slot_c``          unit-ctx
+restore slot              ``restore_slot_c``         vl-ctx
+freeze slot               ``freeze_slot_c``          vl-ctx
 misaligned address        ``err_misaligned_c``       regs, regs_nocross
 unmapped address          ``err_unmapped_c``         every top-level test
 write to a read-only      ``err_read_only_c``        every top-level test
@@ -886,8 +895,8 @@ The measured totals are given below, with the four exclusions of
 ==========  ===================  ========
 Measure     Hit / points         Coverage
 ==========  ===================  ========
-lines       1,232 / 1,240        99.4 %
-branches    802 / 838            95.7 %
+lines       1,230 / 1,238        99.4 %
+branches    798 / 834            95.7 %
 ==========  ===================  ========
 
 The files below 90 % of their branches are listed below. Every file is at
@@ -908,8 +917,8 @@ File                             Lines     Branches
 ===============================  ========  ========
 
 The branch misses are saturation and clamp arms of the datapath that the CI
-cases never drive into. The figures come from ``make coverage`` on a clean
-clone, in which every cover point of Section 5.3 was hit.
+cases never drive into. The figures come from the coverage step of ``make
+ci`` (Section 7.3), in which every cover point of Section 5.3 was hit.
 
 5.5 Lock and Recovery Targets
 -----------------------------
@@ -1068,3 +1077,183 @@ back to back around a CH_RESTART write, two cycles before and two cycles after
 the write's access cycle, which is the closest the port allows. The flag must
 read clear before the write, and set after it unless the first sample kept
 shows that the restart had already run.
+
+6 Context Store Proof
+=====================
+
+6.1 Proof
+---------
+
+``dv/formal/tqm_ctx_formal.sv`` wraps ``tqm_ctx`` with every input free,
+segments two bits wide in flop arrays, and one watched channel that is chosen
+freely in reset and then held. ``dv/formal/tqm_ctx.sby`` proves its
+assertions unbounded with the PDR engine of ABC. The assertions fall into
+eleven groups, and each group is proved by a task of its own: ``issue`` (issue
+phase, spacing and channel), ``seg0`` to ``seg8`` (read strobe and read row of
+one segment, the saved COEF row included in ``seg3``) and ``saved`` (the
+saved-valid flag). ``make formal`` runs the 22 tasks of two and three channels
+in parallel, and it fails unless every task ends with PASS. A task also fails
+when its selection does not keep exactly the assertions of its group, so a
+renamed label cannot leave a proof with nothing to prove. The tasks that take
+every assertion at once (``ch2``, ``ch3`` and ``ch4``) are kept for runs on
+request. A group whose assertion fails ends in ERROR instead of FAIL and
+leaves no trace, because the witness conversion of SymbiYosys fails on a
+model from which assertions were removed. The step fails either way, and the
+task of the same channel count that takes every assertion writes the trace.
+With one assertion of ``g_seg[s].a_read_row`` inverted in a copy of the tree,
+``ch3_seg7`` failed after 8 to 28 s, and ``ch2`` failed after 95 s with the
+trace of ``g_seg[7].a_read_row``.
+
+The engines were timed as listed below, in wall-clock time on the 8-core
+development host, which other jobs loaded to between 20 and 57 at the time,
+so a dedicated host is faster. The rows of PDR per group come from ``make
+formal`` with two jobs, which took 1,178 s for all 22 tasks. The row of all
+assertions at two channels comes from ``make formal FORMAL_TASKS=ch2`` on the
+previous revision, which was the CI proof until now. The SMT engines ran in
+k-induction (``mode prove``, depth 60) with a limit of 300 s per task.
+
+==========================  =====================  =========================
+Engine                      Two channels           Three channels
+==========================  =====================  =========================
+abc pdr, per group          8 to 265 s per group,  11 to 779 s per group,
+                            558 s summed           1,667 s summed
+abc pdr, all at once        1,268 s (702 s of      about 41 minutes in an
+                            processor time)        earlier run
+smtbmc yices                ``seg0`` undecided     ``seg0`` undecided
+smtbmc bitwuzla             not run                ``seg0`` undecided
+smtbmc boolector            not run                ``seg0`` undecided
+==========================  =====================  =========================
+
+PDR proved ``seg0`` in 14 s at two channels and in 12 to 79 s at three, where
+no SMT engine decided it within 300 s, so the SMT engines were not tried on
+the other groups. yices had no answer for all assertions at two channels after
+440 s either. The longest group is ``seg5`` (the SLC row), and a dedicated
+host with one core per task finishes the step in about the time of that
+group.
+
+6.2 Assertions in Simulation
+----------------------------
+
+Every proved assertion has a concurrent twin in
+``dv/checkers/tqm_ctx_chk.sv``, which is bound into ``tqm_ctx``. The pairs
+are listed below. Each twin runs in the context unit testbench, in Verilator
+(``vl-ctx``) and in the simulator (``sim-ctx``), in ``make test``, and through
+the mutant rows of the context unit.
+
+==========================  ==============================  ====================
+Proved assertion            Concurrent twin                 Difference
+==========================  ==============================  ====================
+``a_issue_phase``           ``a_issue_phase``               none
+``a_spacing``               ``a_spacing``                   every channel
+``a_issue_channel``         ``a_issue_channel``             none
+``g_seg[s].a_read_valid``   ``g_port[s].a_read_valid``      none
+``g_seg[s].a_read_row``     ``g_port[s].a_read_row``        every channel, full
+                                                            widths
+``g_seg[3].a_read_saved``   ``g_port[3].a_read_row`` on a   every channel, full
+                            restore slot                    widths
+``a_saved_valid``           ``g_saved[c].a_saved_valid``    every channel
+==========================  ==============================  ====================
+
+Segment s runs in the order TIM, AGC, EQ, COEF, CAR, SLC, SUP, TIM line and
+EQ line from 0 to 8 on both sides. The proof watches one channel with two-bit
+segments, and the twins check every channel at the widths of the testbench.
+The twins forget the last write of every row at a reset and check a row again
+once it has been written, while the proof carries the rows across a reset,
+because the rows are not reset. Each twin was seen to fail on a fault planted
+in a copy of the RTL (read row, read strobe, saved-valid flag, issue phase
+and restore row), both in Verilator and in the simulator.
+
+7 CI Run
+========
+
+7.1 Steps
+---------
+
+``make ci`` runs lint, test, elab, formal, coverage and mutants in this order,
+each with ``CI_JOBS`` jobs (the number of cores by default). A step runs even
+when an earlier one has failed, and each step prints its wall-clock time. The
+builds and runs of each step are listed below.
+
+==========  ==================================================================
+Step        Builds and runs
+==========  ==================================================================
+lint        three builds in Verilator and slang, every file in Verible, every
+            document
+test        8 unit testbenches in Verilator and in the simulator, and 3
+            top-level simulators, all Verilator builds with coverage, then
+            every unit run, 29 top-level tests of group ``ci`` and 9 of group
+            ``known``
+elab        three builds in synthesis lint
+formal      22 proof tasks, 11 groups at two and at three channels
+coverage    no build and no run, a merge of the data of the test step
+mutants     one copy of the tree and one build of the row's test per row,
+            without coverage and, for a top-level test, at -O1
+==========  ==================================================================
+
+Before this arrangement the coverage step built the 8 unit testbenches and
+the 3 top-level simulators again with coverage and ran the 29 top-level tests
+and the 8 unit runs a second time, and the formal step proved every property
+at two channels in one task. A mutant row still needs a build of its own,
+because its RTL differs. The known tests are the longest of the top-level
+set, so they start first.
+
+7.2 Build Settings
+------------------
+
+The optimization level of the top-level simulator was measured on the
+default build without coverage, with the build command of ``make top-smoke16
+COVER=0 TOP_JOBS=2`` and ``TOP_OPT`` set to each level, on the shared host.
+The build time is wall-clock time, and the run is that of ``top-smoke16``.
+
+=========  ==========  =============================================
+Level      Build       Run of ``smoke16``
+=========  ==========  =============================================
+-O2        311 s       16.3 s processor time
+-O1        229 s       17.6 s processor time
+-O0        146 s       not finished after 11 minutes of wall-clock time
+=========  ==========  =============================================
+
+-O2 stays the level of the test step, whose default build serves 34 runs, and
+a mutant row builds at -O1, because its build serves one short run. The unit
+testbenches keep the default of Verilator (-Os). On ``tqm_slc_tb``, whose run
+is the longest of the units, the build command of ``make tb-vl-slc COVER=0``
+at -O1 took 23 s against 29 s of wall-clock time, and its run 15 s against
+25 s, while the run at -O0 took 104 s. The other units were not measured, so
+the level was left as it is.
+
+7.3 Run Time
+------------
+
+The time of each step is given below. Before is the previous revision, run
+step by step as its ``make ci`` runs them but with three jobs in place of four
+for test and of eight for coverage and the top-level builds. After is ``make
+ci CI_JOBS=3 TOP_JOBS=3`` on this revision. Both ran on the 8-core development host
+together with the jobs of others, at a load of 15 to 57, so every figure is
+several times that of a dedicated 8-core host. The run before was stopped
+after 28 minutes, so that the run after could finish in the time available,
+and the steps marked as separate were run alone on a copy of the tree.
+
+==========  ====================================  ==============================
+Step        Before                                After
+==========  ====================================  ==============================
+lint        63 s                                  434 s, at a load of 57
+test        stopped after 27 min, with the unit   3,585 s, of which 14 min for
+            runs done in 14 min and the three     the unit runs, 22 min for the
+            top-level builds unfinished after     three top-level builds and
+            12 min                                24 min for the 38 top-level
+                                                  runs
+elab        3 s (separate, one job)               2 s
+formal      1,268 s for two channels (separate)   1,178 s for two and three
+                                                  channels (separate, two jobs)
+coverage    not run, a second build and run of    3 s
+            every Verilator test of group ci
+mutants     not run                               not run in full, two rows
+                                                  (M001, M029) in 253 s with
+                                                  two jobs
+==========  ====================================  ==============================
+
+All 45 runs of the test step passed, the 9 known tests failed on their
+targets with no scoreboard mismatch, and the coverage step passed with
+1,230 of 1,238 lines (99.4 %), 798 of 834 branches (95.7 %) and every cover
+point hit. The two mutant rows were killed, M001 by ``tb-vl-ctx`` and M029 by
+``top-regs`` at -O1 without coverage.
