@@ -1194,8 +1194,10 @@ Before this arrangement the coverage step built the 8 unit testbenches and
 the 3 top-level simulators again with coverage and ran the 29 top-level tests
 and the 8 unit runs a second time, and the formal step proved every property
 at two channels in one task. A mutant row still needs a build of its own,
-because its RTL differs. The known tests are the longest of the top-level
-set, so they start first.
+because its RTL differs. The two band-edge tests, which run the whole
+60,000-symbol case, and the known tests are the longest of the top-level set,
+so they start first. In the run of Section 7.3 the band-edge tests took 510 s
+each and started last, so they set the end of the step.
 
 7.2 Build Settings
 ------------------

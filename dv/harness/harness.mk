@@ -126,9 +126,14 @@ top_batch = $(MAKE) --no-print-directory -k COVER=$(COVER) \
                                          $(TOP_STIM_DIR)/$(call top_field,$(test),4)/manifest.txt)); \
             $(MAKE) --no-print-directory -k -j$(TOP_TEST_JOBS) COVER=$(COVER) $(1:%=top-%)
 
-# The known tests are the longest, so they start first and do not trail
+# The longest tests start first, so that they do not trail behind the short
+# ones: the two band-edge tests on the whole 60,000-symbol case, then the
+# known tests.
+TOP_FIRST := $(filter band_edge_ci band_pass_ci,$(TOP_CI_TESTS))
+
 test-top:
-	@$(call top_batch,$(TOP_KNOWN_TESTS) $(TOP_CI_TESTS)); status=$$?; \
+	@$(call top_batch,$(TOP_FIRST) $(TOP_KNOWN_TESTS) $(filter-out $(TOP_FIRST),$(TOP_CI_TESTS))); \
+	status=$$?; \
 	cat /dev/null $(TOP_KNOWN_TESTS:%=$(TEST_DIR)/top-%/verdict.txt) > $(TOP_KNOWN); \
 	exit $$status
 
