@@ -1196,8 +1196,9 @@ and the 8 unit runs a second time, and the formal step proved every property
 at two channels in one task. A mutant row still needs a build of its own,
 because its RTL differs. The two band-edge tests, which run the whole
 60,000-symbol case, and the known tests are the longest of the top-level set,
-so they start first. In the run of Section 7.3 the band-edge tests took 510 s
-each and started last, so they set the end of the step.
+so they start first. In the run of Section 7.3 the band-edge tests took about
+510 s each, started among the last and ran until 30 s before the end of the
+step.
 
 7.2 Build Settings
 ------------------
