@@ -1246,9 +1246,10 @@ test        stopped after 27 min, with the unit   3,585 s, of which 14 min for
             12 min                                24 min for the 38 top-level
                                                   runs
 elab        3 s (separate, one job)               2 s
-formal      1,268 s for two channels (separate)   1,178 s for two and three
-                                                  channels (separate, two jobs)
-coverage    not run, a second build and run of    3 s
+formal      1,268 s for two channels (separate)   995 s for two and three
+                                                  channels, 1,178 s in a
+                                                  separate run with two jobs
+coverage    not run, a second build and run of    2 s
             every Verilator test of group ci
 mutants     not run                               not run in full, two rows
                                                   (M001, M029) in 253 s with
