@@ -1251,13 +1251,16 @@ formal      1,268 s for two channels (separate)   995 s for two and three
                                                   separate run with two jobs
 coverage    not run, a second build and run of    2 s
             every Verilator test of group ci
-mutants     not run                               not run in full, two rows
-                                                  (M001, M029) in 253 s with
-                                                  two jobs
+mutants     not run                               stopped after 7 min at the
+                                                  deadline, with M022 and M023
+                                                  killed and M021 waived, and
+                                                  M001 and M029 killed in a
+                                                  separate run of 253 s
 ==========  ====================================  ==============================
 
 All 45 runs of the test step passed, the 9 known tests failed on their
 targets with no scoreboard mismatch, and the coverage step passed with
 1,230 of 1,238 lines (99.4 %), 798 of 834 branches (95.7 %) and every cover
-point hit. The two mutant rows were killed, M001 by ``tb-vl-ctx`` and M029 by
-``top-regs`` at -O1 without coverage.
+point hit. The mutant rows that ran gave the verdicts of the table, M001 by
+``tb-vl-ctx``, and M022, M023 and M029 by top-level tests built at -O1
+without coverage. The other 25 rows were not run after the change.
