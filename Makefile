@@ -32,6 +32,20 @@ TIMEOUT      := timeout $(TEST_TIMEOUT)
 VL_TB_FLAGS := --binary --timing --assert -Wno-fatal \
                --x-assign unique --x-initial unique
 
+# The Verilator builds of the tests carry line, branch and cover-point
+# coverage, and every run writes its data beside its log, so that make
+# coverage merges what make test ran instead of building and running it all
+# again. COVER=0 builds without it, in folders of their own.
+COVER      ?= 1
+COV_FLAGS  := --coverage-line --coverage-user
+COV_BIND   := dv/coverage/tqm_cover.sv
+COV_DUMP   := dv/coverage/tqm_cover_dump.cpp
+cover_on    = $(filter 1,$(COVER))
+cover_flags = $(if $(cover_on),$(COV_FLAGS))
+cover_bind  = $(if $(cover_on),$(COV_BIND))
+# $(call cover_file,RUN)
+cover_file  = $(if $(cover_on),+verilator+coverage+file+$(TEST_DIR)/$(1)/coverage.dat)
+
 # -----------------------------------------------------------------------------
 # Synthesis, ASAP7 slow corner
 # -----------------------------------------------------------------------------
@@ -57,13 +71,17 @@ SYNTH_THREADS ?= 8
 # -----------------------------------------------------------------------------
 # Every step runs even after a failure, so that one run reports all of them.
 # Each step closes with its verdict and wall-clock seconds, and the last line
-# counts the steps.
+# counts the steps. Every step may use all CI_JOBS cores. The coverage step
+# merges the data that the test step has just written.
+CI_JOBS ?= $(shell nproc)
+
 ci:
 	@passed=0; failed=0; \
 	for step in lint test elab formal coverage mutants; do \
-	  jobs=1; [ $$step = formal ] && jobs=2; [ $$step = test ] && jobs=4; \
 	  start=$$SECONDS; \
-	  if $(MAKE) --no-print-directory -k -j$$jobs $$step; then passed=$$((passed + 1)); verdict=passed; \
+	  if $(MAKE) --no-print-directory -k -j$(CI_JOBS) $$step COV_REUSE=1 \
+	       TOP_TEST_JOBS=$(CI_JOBS) MUTANT_JOBS=$(CI_JOBS); \
+	  then passed=$$((passed + 1)); verdict=passed; \
 	  else failed=$$((failed + 1)); verdict=failed; fi; \
 	  echo "ci: step $$step $$verdict in $$((SECONDS - start)) s"; \
 	done; \
@@ -102,6 +120,7 @@ lint-%: rtl/%.f
 # or a time-out is recorded apart from a failure, and both count as failed.
 define run_test
 mkdir -p $(TEST_DIR)/$(1); \
+rm -f $(TEST_DIR)/$(1)/coverage.dat; \
 log=$(TEST_DIR)/$(1)/log.txt; \
 if ! $(TIMEOUT) $(2) > $$log 2>&1; then \
   verdict=error; \
@@ -128,9 +147,10 @@ test-units: $(foreach unit,$(UNIT_TBS),tb-vl-$(unit) tb-sim-$(unit))
 
 tb-vl-%:
 	@$(call run_test,vl-$*, \
-	  verilator $(VL_TB_FLAGS) -f $(TB_DIR)/$*/tb.f --top-module tqm_$*_tb \
-	    -Mdir $(TEST_DIR)/vl-$*/obj -o sim, \
-	  $(TEST_DIR)/vl-$*/obj/sim +verilator+rand+reset+2 +verilator+seed+$(SEED))
+	  verilator $(VL_TB_FLAGS) $(cover_flags) -f $(TB_DIR)/$*/tb.f $(cover_bind) --top-module tqm_$*_tb \
+	    -Mdir $(TEST_DIR)/vl-$*/obj$(if $(cover_on),,-plain) -o sim, \
+	  $(TEST_DIR)/vl-$*/obj$(if $(cover_on),,-plain)/sim +verilator+rand+reset+2 \
+	    +verilator+seed+$(SEED) $(call cover_file,vl-$*))
 
 tb-sim-%:
 	@$(call run_test,sim-$*, \
@@ -153,19 +173,25 @@ elab-%: rtl/%.f
 	@$(call synth_lint,$<,$(TOP),$(CLOCK_GATE),build/elab/$*.log,$(MACRO_MODELS))
 
 # -----------------------------------------------------------------------------
-# Formal proofs of the context store. CI proves two channels. The proof at
-# three channels takes longer than CI's budget allows with nine segments, so
-# it runs on request (make formal FORMAL_TASKS="ch2 ch3").
+# Formal proofs of the context store
 # -----------------------------------------------------------------------------
-FORMAL_TASKS ?= ch2
-FORMAL_DIR   := build/formal
+# CI proves every property group at two and at three channels, each group as
+# a task of its own, the longest first. Each task has its own work folder and status database,
+# because tasks that share a prefix also share the database and break each
+# other's runs.
+FORMAL_GROUPS  := seg5 issue seg3 seg4 seg2 seg0 seg7 seg8 seg1 seg6 saved
+FORMAL_TASKS   ?= $(foreach channels,ch3 ch2,$(FORMAL_GROUPS:%=$(channels)_%))
+FORMAL_DIR     := build/formal
+FORMAL_TIMEOUT ?= 3600
 
 formal: $(FORMAL_TASKS:%=formal-%)
 
 formal-%:
-	@mkdir -p $(FORMAL_DIR)
-	@sby -f --prefix $(FORMAL_DIR)/tqm_ctx dv/formal/tqm_ctx.sby $* > $(FORMAL_DIR)/$*.log 2>&1; \
-	status=$$?; tail -1 $(FORMAL_DIR)/$*.log; \
+	@rm -rf $(FORMAL_DIR)/$* && mkdir -p $(FORMAL_DIR)/$*
+	@start=$$SECONDS; \
+	timeout $(FORMAL_TIMEOUT) sby -f --prefix $(FORMAL_DIR)/$*/tqm_ctx dv/formal/tqm_ctx.sby $* \
+	  > $(FORMAL_DIR)/$*.log 2>&1; \
+	status=$$?; echo "$*: $$(tail -1 $(FORMAL_DIR)/$*.log) in $$((SECONDS - start)) s"; \
 	grep -q 'DONE (PASS' $(FORMAL_DIR)/$*.log && [ $$status -eq 0 ]
 
 # -----------------------------------------------------------------------------
