@@ -95,6 +95,7 @@ static void usage()
 static const char *const kStateNames[8] = {"OFF", "ACQUIRE", "TRACK", "LOCKED", "WARM", "COLD", "S6", "S7"};
 constexpr int kStateAcquire = 1;
 constexpr int kStateCold = 5;
+constexpr long kDropoutLead = 16;  // beats, matched filter and FFE span ahead of the on-time symbol
 
 static int state_code(const std::string &name)
 {
@@ -938,12 +939,15 @@ bool Run::judge_targets()
                 ok = target_missed(text);
         }
 
-        // Dropouts
+        // Dropouts. The gain control and the lock detector see the blanked
+        // samples up to the span of the matched filter and the FFE ahead of the
+        // beat of the dropout's first symbol, so lock is read that far before it.
         if (options_.loss_within || options_.relock_within)
             for (const StimEvent &dropout : channel.dropouts) {
                 const long at = dropout.symbol + lag;
-                const bool before = at > 0 && at <= (long)beats.size() && beats[at - 1].locked;
-                const long lost = first_unlocked(beats, at);
+                const long ahead = at - kDropoutLead;
+                const bool before = ahead > 0 && ahead <= (long)beats.size() && beats[ahead - 1].locked;
+                const long lost = first_unlocked(beats, std::max(ahead, 0L));
                 const long back = lost < 0 ? -1 : first_locked(beats, lost);
                 bool first = false;
                 for (long k = std::max(lost, 0L); lost >= 0 && k <= (back < 0 ? lost : back); ++k)
