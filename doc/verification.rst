@@ -843,10 +843,6 @@ pullin_ci       the 256-QAM channel at -2 % never locks within the run of
                 50,000 symbols. The other 15 lock after 3,073 to 30,144
 fm_ci           the 1 MBd channel with FM never locks, so its MER pair has
                 no beats
-dropout_ci      the 64-QAM channel leaves LOCKED one beat before the beat of
-                the dropout's first symbol, which the harness requires to be
-                LOCKED. It relocks through WARM 2,394 symbols later, as the
-                256-QAM channels do after 2,394 and 2,377
 echo_sweep_ci   the 256-QAM channels at +5 % and -5 % never lock. The 64-QAM
                 channels lock after 19,592 and 30,885 symbols
 phase_jump_ci   2 of the 8 jumps at 256-QAM are reported, 1 with the right
@@ -858,20 +854,14 @@ level_step_ci   the two channels stepped once locked leave LOCKED at beat
 hum_ci          the square hum takes the channel out of lock at both rates,
                 at beat 12,959 at 7 MBd and 5,305 at 1 MBd. The MER cost of
                 every hum is at most 0.48 dB
-cold_early_ci   both channels leave LOCKED two beats before the beat of the
-                dropout's first symbol, which the harness requires to be
-                LOCKED. They relock through COLD 4,095 and 4,096 symbols
-                after the loss, within the bound of 16,385
 fm_impulse1_ci  neither 1 MBd channel leaves ACQUIRE under the FM
 ==============  ==============================================================
 
-In ``dropout_ci`` and ``cold_early_ci`` the loss is declared before the
-dropout's own beat because the gain control sees the blanked samples
-several symbols before the FFE decides the symbol at its main tap. The
-harness takes LOCKED from the beat right before the dropout's beat, so
-these two tests miss on the alignment of that check, a harness fault, and
-not on a target of the design. The same check fails two channels of the
-long ``warm12`` test.
+The loss of lock after a dropout can be declared a beat or two before the
+dropout's own beat, because the gain control sees the blanked samples up to
+the span of the matched filter and the FFE ahead of the symbol at the main
+tap. The harness therefore reads LOCKED 16 beats before the dropout's beat,
+and a loss declared in those beats counts as a negative loss time.
 
 ``make test-top-long`` runs ``mer256``, the ten SER cases, the five echo tests
 of Section 4.6 and the long recovery tests under the same targets and prints
@@ -1139,8 +1129,8 @@ Option                     Check on every channel of the run
                            ``--lock-bound C=N`` sets the bound of channel C
 ``--never-lock``           no LOCKED beat in the whole run
 ``--stay-locked``          no beat out of lock after the first LOCKED beat
-``--loss-within N``        LOCKED before each dropout, and LOCKED clear at most
-                           N symbols after its start
+``--loss-within N``        LOCKED 16 beats before each dropout, and LOCKED
+                           clear at most N symbols after its start
 ``--relock-within N``      LOCKED again at most N symbols after that loss, 0
                            for any time before the end of the run
 ``--erasures``             ERASURE on every beat from 8 symbols after the start
@@ -1202,7 +1192,7 @@ fm_ci              known  ``fm_ci``, 100 kHz peak to peak at 256-QAM and
                           a channel without FM
 fm100k_7mbd,       long   the same over 120,000 and 60,000 symbols
 fm100k_1mbd
-dropout_ci         known  ``dropout_ci``, 10 us dropout, loss within 2,048
+dropout_ci         ci     ``dropout_ci``, 10 us dropout, loss within 2,048
                           symbols, LOCKED again within 20,000, WARM counted
 dropout            long   ``dropout``, the same over 60,000 symbols
 echo_sweep_ci      known  ``echo_sweep``, CableLabs 2 echo at 64- and
@@ -1233,7 +1223,7 @@ hum_ci             known  ``hum_ci``, 6 % sine, triangle and square hum, MER
                           1 dB apart
 hum_sine to        long   the hum cases, channel stays LOCKED
 hum_square
-cold_early_ci      known  ``cold_early`` with ``--no-save``, dropout leads to
+cold_early_ci      ci     ``cold_early`` with ``--no-save``, dropout leads to
                           COLD and LOCKED again within 16,385 symbols of
                           the loss, no WARM
 warm12             long   ``warm12``, warm reacquisition at +12 % with the
