@@ -61,8 +61,10 @@ $(TOP_DIR)/model_run: dv/harness/tqm_model_run.cpp $(TOP_SOURCES) $(TOP_HEADERS)
 
 # Long recovery cases on the model alone, with the harness's programming of
 # each case (the sweep on for the pull-in cases). Outside CI.
-MODEL_LONG       := mer256 pullin5 pullin18 fm100k_1mbd fm100k_7mbd dropout
-MODEL_LONG_SWEEP := pullin5 pullin18
+MODEL_PULLIN     := pullin5 pullin18 pullin5_all_7n pullin5_all_7p pullin5_all_1n pullin5_all_1p \
+                    pullin18_all_7 pullin18_all_1
+MODEL_LONG       := mer256 $(MODEL_PULLIN) fm100k_1mbd fm100k_7mbd dropout echo_sweep
+MODEL_LONG_SWEEP := $(MODEL_PULLIN) echo_sweep
 
 .PHONY: model-long
 model-long: $(TOP_DIR)/model_run $(MODEL_LONG:%=$(TOP_STIM_DIR)/%/manifest.txt)

@@ -218,6 +218,13 @@ int main(int argc, char **argv)
                    channel.index, channel.qam, channel.rs_hz, channel.fs_hz, beats.size(), locked_at,
                    status.locks, status.lock_loss, tim_settled, (int32_t)status.tim_freq, status.state & 7,
                    status.mer / 256.0, m.mer_soft_db, m.symbols, m.errors, m.ser(), m.lag, seconds);
+            const double percent = 100.0 * channel.carrier_hz / channel.rs_actual_hz;
+            if (locked_at >= 0)
+                printf("lock channel %d qam %d carrier %+.2f%% symbols %ld\n", channel.index, channel.qam, percent,
+                       locked_at);
+            else
+                printf("lock channel %d qam %d carrier %+.2f%% not locked after %zu\n", channel.index, channel.qam,
+                       percent, beats.size());
             printf("  ch %2d first_lock %ld warm %u cold %u diverge %u impulse %u jump %u states%s\n",
                    channel.index, locked_at, status.warm, status.cold, status.diverge, status.impulse,
                    status.phase_jump, state_changes(history).c_str());
