@@ -60,10 +60,12 @@ $(TOP_DIR)/model_run: dv/harness/tqm_model_run.cpp $(TOP_SOURCES) $(TOP_HEADERS)
 	  $(TOP_MODEL_SRC)
 
 # Long recovery cases on the model alone, with the harness's programming of
-# each case (the sweep on for the pull-in cases). Outside CI.
+# each case and the sweep on where its test sets it. The sweep stays off in
+# pullin_cross, which gives the range of the carrier loop on its own at 32-
+# and 128-QAM. Outside CI.
 MODEL_PULLIN     := pullin5 pullin18 pullin5_all_7n pullin5_all_7p pullin5_all_1n pullin5_all_1p \
                     pullin18_all_7 pullin18_all_1
-MODEL_LONG       := mer256 $(MODEL_PULLIN) fm100k_1mbd fm100k_7mbd dropout echo_sweep
+MODEL_LONG       := mer256 $(MODEL_PULLIN) pullin_cross fm100k_1mbd fm100k_7mbd dropout echo_sweep
 MODEL_LONG_SWEEP := $(MODEL_PULLIN) echo_sweep
 
 .PHONY: model-long
