@@ -104,11 +104,11 @@ int Sequencer::decide(int s, const Slot &slot, const SupInputs &in, bool diverge
             break;
 
         case SUP_ACQUIRE:
-            if (in.expired)
-                next = SUP_COLD;
-            else if ((in.fd_lock || kFdAidShift[code] == 0) && timer >= kHandOverTime &&
-                     (uint64_t)m.mer_db + kHandOverMargin >= (uint64_t)lock_mer)
+            if ((in.fd_lock || kFdAidShift[code] == 0) && timer >= kHandOverTime &&
+                (uint64_t)m.mer_db + kHandOverMargin >= (uint64_t)lock_mer)
                 next = SUP_TRACK;
+            else if (in.expired)
+                next = SUP_COLD;
             break;
 
         case SUP_TRACK:
