@@ -221,6 +221,24 @@ Fs = 20 Msps, 256-QAM channels at 31.4 dB Es/N0, and the rates 5.056941 and
      - 16, one mode, 7 MBd or 1 MBd, -400 to +400 ppm
      - 20,000
      - AWGN SER near 1e-3, Es/N0 from Table 5
+   * - ``pullin5``, ``pullin18``
+     - 64- and 256-QAM at 7 and 1 MBd, ±2.5 and ±5 % or ±12 and ±18 % of Rs
+     - 110,000 and 420,000
+     - carrier pull-in with the sweep on
+   * - ``pullin5_all_7n``, ``pullin5_all_7p``, ``pullin5_all_1n``,
+       ``pullin5_all_1p``
+     - every mode at 7 MBd (``_7``) or 1 MBd (``_1``), at -2.5 and -5 %
+       (``n``) or +2.5 and +5 % (``p``) of Rs
+     - 110,000
+     - carrier pull-in of every mode
+   * - ``pullin18_all_7``, ``pullin18_all_1``
+     - every mode at 7 or 1 MBd, at -18 and +18 % of Rs
+     - 420,000
+     - carrier pull-in of every mode at the band edges
+   * - ``pullin_cross``
+     - 32- and 128-QAM at 7 MBd, 0 to +2 % of Rs
+     - 40,000
+     - pull-in range of the carrier loop with the sweep off
    * - ``echo_cl2``
      - 256-QAM at 7 and 5.36 MBd, 64-QAM at 5.06 MBd, 35 dB, carrier offsets
      - 40,000
@@ -283,6 +301,10 @@ given in the table below.
      - 43 s
    * - the twelve impairment cases
      - 22 s
+   * - each of the four ``pullin5_all`` cases
+     - 6 to 15 s
+   * - each of the two ``pullin18_all`` cases
+     - 75 to 88 s
 
 3 Floating-Point Receiver
 =========================
@@ -801,7 +823,7 @@ symbols and read 30.86 dB in the MER register and 30.74 dB from the soft
 outputs over 4,999 beats, against 31.15 dB of the floating-point receiver.
 
 ``make model-long`` runs the long recovery cases on the model alone, with
-the sweep on for the pull-in cases. The model matches the design beat for
+the sweep on for the pull-in and echo cases and off for ``pullin_cross``. The model matches the design beat for
 beat on every CI test, and these cases run for hours on the design, so their
 figures in the README come from the model and are marked so.
 
@@ -1014,6 +1036,11 @@ pullin5            long   ``pullin5``, ±2.5 and ±5 %, 1 and 7 MBd, LOCKED
                           within 100,000 symbols
 pullin18           long   ``pullin18``, ±12 and ±18 %, 1 and 7 MBd, LOCKED
                           within 400,000 symbols
+pullin5_all_7n to  long   ``pullin5_all_7n`` to ``pullin5_all_1p``, every
+pullin5_all_1p            mode at ±2.5 and ±5 %, 1 and 7 MBd, LOCKED within
+                          100,000 symbols
+pullin18_all_7,    long   ``pullin18_all_7`` and ``pullin18_all_1``, every
+pullin18_all_1            mode at ±18 %, LOCKED within 400,000 symbols
 fm_ci              known  ``fm_ci``, 100 kHz peak to peak at 256-QAM and
                           31.4 dB, 1 and 7 MBd, at most 1 dB of MER against
                           a channel without FM
@@ -1103,3 +1130,199 @@ back to back around a CH_RESTART write, two cycles before and two cycles after
 the write's access cycle, which is the closest the port allows. The flag must
 read clear before the write, and set after it unless the first sample kept
 shows that the restart had already run.
+
+5.7 Pull-in Results
+-------------------
+
+The pull-in tests run every channel with the default sweep and judge the
+first output beat with LOCKED set, which must come within 100,000 symbols
+for the ±2.5 and ±5 % cases and within 400,000 symbols for the ±18 % cases.
+The lock times below were measured on the bit-exact model with ``make
+model-long`` over the full case, and on the design with ``make top-<test>``
+over the run given under each table. A channel that never locked is given
+with the number of beats it delivered.
+
+The model used to let a dwell expiry in ACQUIRE take precedence over the
+hand-over to TRACK, against the order of the Sequencer chapter. At 32-QAM,
+where the hand-over does not wait for ``fd_lock``, ACQUIRE is left for TRACK
+after 2,048 symbols at every visit, so the expiry after 8,192 symbols of
+ACQUIRE falls on the symbol of a hand-over. The design went to TRACK there
+and the model to COLD. The model now follows the chapter, and the 32-QAM
+channels were run again on the design after the correction.
+
+The following table gives the result by constellation over the six cases.
+
+=============  ===========================  ===========================
+Constellation  ±2.5 and ±5 %                ±18 %
+=============  ===========================  ===========================
+16-QAM         8 of 8, 9,217 to 42,637      4 of 4, 81,565 to 92,908
+32-QAM         4 of 8, 35,841 to 56,323     0 of 4
+64-QAM         8 of 8, 8,193 to 32,896      4 of 4, 37,000 to 60,103
+128-QAM        0 of 8                       0 of 4
+256-QAM        6 of 8, 19,736 to 40,918     3 of 4, 189,697 to 314,356
+=============  ===========================  ===========================
+
+The 32-QAM channels lock only at ±5 %, which lies 1 % of Rs from the sweep
+positions at ±4 %, and no 128-QAM channel locks. Both have no frequency aid,
+so the carrier loop must pull in the whole distance from the nearest
+position on its own. The sweep leaves up to 2 % of Rs to the loop. The
+256-QAM channels at +2.5 % and 7 MBd, at -5 % and 1 MBd and at +18 % and 7
+MBd do not lock within their bounds. No locked channel lost lock.
+
+The following table gives the lock times of ``pullin5_all_7n``, every mode
+at 7 MBd and -2.5 and -5 % of Rs.
+
+=======  ====  =======  ============================
+Channel  QAM   Offset   LOCKED after (symbols)
+=======  ====  =======  ============================
+0        16    -2.5 %   9,217
+1        16    -5 %     38,050
+2        32    -2.5 %   not locked after 110,009
+3        32    -5 %     56,323
+4        64    -2.5 %   32,896
+5        64    -5 %     30,330
+6        128   -2.5 %   not locked after 110,009
+7        128   -5 %     not locked after 110,010
+8        256   -2.5 %   36,095
+9        256   -5 %     35,976
+=======  ====  =======  ============================
+
+``make top-pullin5_all_7n`` ran the full case on the design, and all
+1,100,070 beats matched the model.
+
+The following table gives the lock times of ``pullin5_all_7p``, every mode
+at 7 MBd and +2.5 and +5 % of Rs.
+
+=======  ====  =======  ============================
+Channel  QAM   Offset   LOCKED after (symbols)
+=======  ====  =======  ============================
+0        16    +2.5 %   13,313
+1        16    +5 %     18,009
+2        32    +2.5 %   not locked after 110,006
+3        32    +5 %     35,841
+4        64    +2.5 %   12,289
+5        64    +5 %     10,241
+6        128   +2.5 %   not locked after 110,008
+7        128   +5 %     not locked after 110,009
+8        256   +2.5 %   not locked after 110,009
+9        256   +5 %     19,736
+=======  ====  =======  ============================
+
+``make top-pullin5_all_7p`` ran the full case on the design, and all
+1,100,068 beats matched the model.
+
+The following table gives the lock times of ``pullin5_all_1n``, every mode
+at 1 MBd and -2.5 and -5 % of Rs.
+
+=======  ====  =======  ============================
+Channel  QAM   Offset   LOCKED after (symbols)
+=======  ====  =======  ============================
+0        16    -2.5 %   11,265
+1        16    -5 %     42,637
+2        32    -2.5 %   not locked after 110,008
+3        32    -5 %     43,010
+4        64    -2.5 %   12,289
+5        64    -5 %     8,193
+6        128   -2.5 %   not locked after 110,008
+7        128   -5 %     not locked after 110,009
+8        256   -2.5 %   40,918
+9        256   -5 %     not locked after 110,010
+=======  ====  =======  ============================
+
+``make top-pullin5_all_1n`` ran the full case on the design, and all
+1,100,071 beats matched the model.
+
+The following table gives the lock times of ``pullin5_all_1p``, every mode
+at 1 MBd and +2.5 and +5 % of Rs.
+
+=======  ====  =======  ============================
+Channel  QAM   Offset   LOCKED after (symbols)
+=======  ====  =======  ============================
+0        16    +2.5 %   16,385
+1        16    +5 %     18,864
+2        32    +2.5 %   not locked after 110,006
+3        32    +5 %     35,841
+4        64    +2.5 %   8,193
+5        64    +5 %     21,035
+6        128   +2.5 %   not locked after 110,007
+7        128   +5 %     not locked after 110,009
+8        256   +2.5 %   27,609
+9        256   +5 %     24,117
+=======  ====  =======  ============================
+
+``make top-pullin5_all_1p`` ran the full case on the design, and all
+1,100,064 beats matched the model.
+
+The following table gives the lock times of ``pullin18_all_7``, every mode
+at 7 MBd and ±18 % of Rs.
+
+=======  ====  =======  ============================
+Channel  QAM   Offset   LOCKED after (symbols)
+=======  ====  =======  ============================
+0        16    -18 %    92,908
+1        16    +18 %    88,343
+2        32    -18 %    not locked after 420,076
+3        32    +18 %    not locked after 420,090
+4        64    -18 %    60,103
+5        64    +18 %    57,265
+6        128   -18 %    not locked after 420,044
+7        128   +18 %    not locked after 420,044
+8        256   -18 %    189,697
+9        256   +18 %    not locked after 420,047
+=======  ====  =======  ============================
+
+``make top-pullin18_all_7`` ran the full case on the design. All 3,360,272
+beats of the eight channels other than 32-QAM matched the model. That run
+predates the model correction given above, and its 32-QAM channels parted
+from the model at beats 74,653 and 32,771 and never locked. After the
+correction the two 32-QAM channels alone matched the model over 200,035
+beats, about 100,000 each, with the options of the same target and
+``--channel 2 --channel 3 --samples 285714``.
+
+The following table gives the lock times of ``pullin18_all_1``, every mode
+at 1 MBd and ±18 % of Rs.
+
+=======  ====  =======  ============================
+Channel  QAM   Offset   LOCKED after (symbols)
+=======  ====  =======  ============================
+0        16    -18 %    89,818
+1        16    +18 %    81,565
+2        32    -18 %    not locked after 420,102
+3        32    +18 %    not locked after 420,089
+4        64    -18 %    56,353
+5        64    +18 %    37,000
+6        128   -18 %    not locked after 420,041
+7        128   +18 %    not locked after 420,048
+8        256   -18 %    314,356
+9        256   +18 %    205,530
+=======  ====  =======  ============================
+
+``make top-pullin18_all_1`` ran the full case on the design. All 3,780,355
+beats of the nine channels other than channel 3 matched the model. That run
+predates the model correction given above, and channel 3 parted from the
+model at beat 58,541 and never locked. After the correction channel 3 alone
+matched the model over its first 100,024 beats, with the options of the same
+target and ``--channel 3 --samples 285714``.
+
+The range of the carrier loop on its own was measured on ``pullin_cross``
+with the sweep off, over 40,000 symbols at 7 MBd, with ``make model-long``.
+The following table gives the lock times.
+
+=======  ==============  ==============
+Offset   32-QAM          128-QAM
+=======  ==============  ==============
+0.00 %   2,049           3,073
+0.25 %   3,073           29,697
+0.50 %   13,313          not locked
+0.75 %   18,433          not locked
+1.00 %   18,433          not locked
+1.25 %   not locked      not locked
+1.50 %   33,793          not locked
+2.00 %   not locked      not locked
+=======  ==============  ==============
+
+The loop on its own pulls in about 1 % of Rs at 32-QAM and 0.25 % at
+128-QAM. The 4 % step of the default sweep leaves up to 2 % to the loop. The
+case has no test of its own. The design simulator ran it with ``--keep-going
+--lock-within 40000``, where the bound serves only to print the lock times,
+and all 640,096 beats matched the model.
