@@ -30,7 +30,9 @@ export GDS_ALLOW_EMPTY  = fake.*
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
-export CORE_UTILIZATION  ?= 45
+# At 45 % the router left M4 spacing faults against the power straps beside
+# one RAM macro, so the core is sized for 40 %.
+export CORE_UTILIZATION  ?= 40
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
