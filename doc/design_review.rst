@@ -6,8 +6,9 @@ Tanzanite-QAM Design Review Findings
 
 The architecture was reviewed before design work by reviewers who had only the
 customer requirements and the plan, and a second reading of the plan later
-added five cases. The built design was read twice more, once for its changes
-to the plan and once as landed. Each row gives the failing case, its
+added five cases. The built design was read three more times, once for its
+changes to the plan, once as landed and once against the acquisition,
+tracking and closure requirements. Each row gives the failing case, its
 severity, the fix in the design (or the reason for none) and the test or run
 that covers it.
 
@@ -365,3 +366,131 @@ findings are listed below, heaviest first.
        diverge_lock_ci, diverge_warm_ci, timeout_cold_ci, fm_impulse7_ci,
        car unit testbench. fm_impulse1_ci stays in group known, because a
        1 MBd channel under this FM never locks.
+
+Review of the Acquisition, Tracking and Closure Work
+====================================================
+
+The landed design was read against the requirements on acquisition, tracking
+and closure, and its long cases were run. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1
+     - The CableLabs 1, 2 and 3, -13 dB reflection and five-ray microreflection
+       models had no test, so nothing showed that the DFE cancels the CableLabs
+       2 echo.
+     - serious
+     - Tests at 64 and 256-QAM at 7 and 1 MBd, short in CI and full length in
+       the long set, with the MER beside the floating-point receiver. 256-QAM
+       at 7 MBd locks on no model, because CMA runs without the DFE in ACQUIRE
+       and the main tap at 12 leaves 1.5 symbols of FFE behind it. Not fixed
+       yet.
+     - mer_cl1_ci to mer_micro_ci (group known), mer_cl1 to mer_micro,
+       echo_sweep_ci, echo_sweep.
+   * - 2
+     - 32 and 128-QAM pull-in was never measured.
+     - serious
+     - Pull-in cases of every constellation at +-2.5%, +-5% and +-18% and a
+       sweep-off case of the cross constellations. 32-QAM locks only at +-5%
+       and 128-QAM at no offset away from zero. A gap detector was studied in
+       the floating-point receiver and not built, because 128-QAM still never
+       reached its hand-over there.
+     - pullin5_all_7n, _7p, _1n, _1p, pullin18_all_7, pullin18_all_1 (long),
+       pullin_cross (make model-long).
+   * - 3
+     - At 32-QAM the sweep dwell expires on the same symbol as the hand-over to
+       TRACK. The model took the expiry first, against the sequencer chapter,
+       and differed from the design.
+     - serious
+     - The model checks the hand-over first. The design was right.
+     - pullin5_all_* equal on every beat, sup unit testbench.
+   * - 4
+     - The dropout checks read LOCKED on the beat just before the dropout's
+       beat, but the loss is declared one or two beats earlier, because the
+       gain control sees the blanked samples ahead of the symbol at the main
+       tap. cold_early_ci also read a relock bound of 0 as any time and failed
+       on that check alone.
+     - minor
+     - The harness reads LOCKED 16 beats before the dropout. cold_early_ci has
+       the bound of a relock through COLD (16,385 beats from the loss).
+     - dropout_ci and cold_early_ci, both now in group ci.
+   * - 5
+     - The clock was missed by 22.5 ps on the frequency detector's v products
+       and the CMA deviation products, and the same paths moved by up to 180 ps
+       between runs.
+     - serious
+     - Each path got a stage boundary of its own with no change of latency: CMA
+       R2 registered with the squares, the detector's difference products as
+       single carry-save trees, the phase detector term as one tree, split
+       adders in the cross slicer, a prefix adder for the gain-control step.
+     - make synth (+64.4 ps, no failing endpoint), make pnr (+42.2 ps at WC),
+       unit testbenches and every CI test equal on every beat.
+   * - 6
+     - No layout, corner or router DRC evidence existed.
+     - serious
+     - make pnr takes the whole design through the stock ASAP7 flow from one
+       config and the top SDC, and a script fails on any missing or failing
+       figure. At 45% utilisation the router left 281 M4 spacing faults beside
+       one RAM macro, so the core is sized for 40%.
+     - make pnr.
+   * - 7
+     - The unbuffered reset would steer floorplan repair and timing-driven
+       placement.
+     - minor
+     - Paths from rst_n are false during those two steps only, and the
+       exception is removed before any SDC is written.
+     - make pnr (the final SDC holds no exception).
+   * - 8
+     - Nothing showed that a netlist matches the RTL, that the netlist runs a
+       top-level test, or that control outputs are known after a reset from X.
+     - serious
+     - make eq and make eq-units prove a netlist whole or unit by unit. make
+       gate runs smoke16 on the netlist against the model. A four-state
+       testbench checks every control output after a one-edge reset on the RTL
+       (in CI) and on the netlist.
+     - make eq-units, make gate, make xreset-rtl, make xreset-gate.
+   * - 9
+     - The proved context-store properties had no concurrent twin in
+       simulation, a proof group that kept no assertion would have passed, and
+       parallel proof tasks shared one status database.
+     - minor
+     - Every proved property has a twin in the ctx checker. Each proof group
+       runs in its own folder and must keep exactly its own assertions.
+     - make formal (2 and 3 channels), vl-ctx and sim-ctx with five planted
+       faults.
+   * - 10
+     - The reports of the phase-jump detector in pullin18 and fm100k_7mbd were
+       not classified.
+     - moderate
+     - Traced on the model to single noise peaks of 11 to 15 times the mean
+       error energy with no turn of the decisions, so they are false alarms. A
+       six-symbol window rule removes most of them in the floating-point
+       receiver but was not built, because it misses 13 of 59 jumps at 256-QAM.
+     - phase_jump_fa, jump_frac_ci (group known), phase_jump_frac,
+       phase_jump_fa31.
+   * - 11
+     - The 10 dB burst of the long impulse case lay beyond the end of its 1 MBd
+       channel.
+     - minor
+     - The channel runs 56,000 symbols.
+     - impulse (long).
+   * - 12
+     - The 256-QAM channels of warm12 fall from WARM to COLD after the dropout
+       at +12% and never relock.
+     - serious
+     - None yet.
+     - warm12 (long).
+   * - 13
+     - The slot-rate hold chains of the gain control were written by hand, and
+       the derotator carried two copies of one rotation.
+     - minor
+     - tqm_hold in rtl/common serves the timing unit, the gain control and its
+       band-edge module, and tqm_car_rot is instantiated twice.
+     - agc, tim and car unit testbenches, every CI test equal on every beat.

@@ -430,25 +430,26 @@ missing or cannot be read. The routed netlist of a block that finishes is
 copied to ``build/pnr/BLOCK/routed.v`` for the equivalence check.
 
 The whole design is taken as one block, because it reached a clean routed
-layout in 29 to 47 minutes on four cores of a shared host. The table below
-gives the figures that ``make pnr`` measured on it. Cells exclude taps, end caps and fillers, and
-the area includes the 18 RAM macros.
+layout in 15 to 47 minutes on four cores. The core is sized for 40 %
+utilisation, because at 45 % the router left M4 spacing faults against the
+power straps beside one RAM macro. The table below gives the figures that
+``make pnr`` measured on it. Cells exclude taps, end caps and fillers, and the
+area includes the 18 RAM macros.
 
 ==============================  =====================
 Figure                          ``tqm_top``
 ==============================  =====================
-Cells after synthesis           455,851
-Cells after routing             550,064
+Cells after synthesis           457,444
+Cells after routing             514,978
 RAM macros                      18
-Cell and macro area             103,001 um^2
-Core area                       210,508 um^2
-Utilisation                     48.9 %
-Worst setup slack, WC           +156.7 ps
-Worst hold slack, WC            +29.1 ps
-Worst setup slack, BC           +544.0 ps
-Worst hold slack, BC            +12.7 ps
+Cell and macro area             100,056 um^2
+Utilisation                     42.2 %
+Worst setup slack, WC           +42.2 ps
+Worst hold slack, WC            +39.1 ps
+Worst setup slack, BC           +476.3 ps
+Worst hold slack, BC            +12.1 ps
 Router DRC violations           0
 Unrouted nets                   0
 Opens                           0
-Run time                        1,753 s to 2,801 s
+Run time                        923 s
 ==============================  =====================
