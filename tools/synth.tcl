@@ -72,6 +72,17 @@ foreach define $defines {
 foreach macro $MACROS {
   lappend rtl_options -blackbox $macro
 }
+# A unit taken as its own top gets the parameters that the top level gives it
+if {[info exists ::env(SYNTH_PARAMETERS)]} {
+  foreach parameter $::env(SYNTH_PARAMETERS) {
+    lappend rtl_options -parameter $parameter
+  }
+}
+# Black boxes with parameters are named by their values, because the
+# equivalence checker refuses parameters on an instance of the netlist
+if {[info exists ::env(SYNTH_BOXES_BY_PARAMETERS)] && $::env(SYNTH_BOXES_BY_PARAMETERS) eq "1"} {
+  lappend rtl_options -boxes_by_parameters
+}
 read_rtl {*}$rtl_options $sources
 
 # A run for the area of each unit keeps the named units apart

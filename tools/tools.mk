@@ -50,13 +50,14 @@ sim_verilate = poppy verilate $(1) -f $(2) -Mdir $(3) $(4) > $(5) 2>&1
 # -----------------------------------------------------------------------------
 # Equivalence check
 # -----------------------------------------------------------------------------
-# $(call eq_run,WORK_DIR,TOP,REFERENCE,NETLIST,HINTS,LIBS,CLOCK,BUDGET_S,THREADS,RESET,RSS_GB)
+# $(call eq_run,WORK_DIR,TOP,REFERENCE,NETLIST,HINTS,LIBS,CLOCK,BUDGET_S,THREADS,RESET,RSS_GB,UNSET)
 # REFERENCE, NETLIST and HINTS are given relative to WORK_DIR and must lie one
 # folder below it, because the checker refuses inputs in its own folder and
 # paths through a link. Only exit 0 is a proof: 1 is a difference, and 2 (no
 # answer, a time-out among them) fails as well. The reset is held for one
 # edge, the whole reset of the design, and the memory budget lets the checker
-# leave out its ladder instead of growing until the host stops it.
+# leave out its ladder instead of growing until the host stops it. UNSET, when
+# given, says what a register that no reset sets may power up as.
 eq_run = cd $(1) && \
          { echo "input_paths:"; \
            echo "  - ['$(strip $(3))', '$(strip $(3)).boxes']"; \
@@ -70,6 +71,7 @@ eq_run = cd $(1) && \
            echo "clock: ['$(strip $(7))']"; \
            echo "reset: {$(strip $(10)): 0}"; \
            echo "reset_cycles: 1"; \
+           $(if $(strip $(12)),echo "unset_registers: $(strip $(12))";) \
            $(if $(strip $(5)),echo "hints: ['$(strip $(5))']";) \
            echo "budget_wall_s: $(8)"; \
            echo "threads: $(9)"; \
