@@ -201,10 +201,11 @@ synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
 	SYNTH_TOP=$(TOP) SYNTH_SDC=$(SDC) SYNTH_FILE_LIST=rtl/tqm.f \
-	SYNTH_LIBS="$(CELL_LIBS) $(MACRO_LIBS)" SYNTH_MACROS="$(RAM_MACROS)" \
+	SYNTH_LIBS="$(CELL_LIBS) $(MACRO_LIBS)" SYNTH_MACROS="$(RAM_MACROS) $(SYNTH_BOXES)" \
 	SYNTH_DONT_USE="$(DONT_USE)" SYNTH_RESET=$(RESET) \
 	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_OUT_DIR=$(SYNTH_DIR) SYNTH_KEEP="$(SYNTH_KEEP)" \
-	SYNTH_STAGES="$(SYNTH_STAGES)" \
+	SYNTH_STAGES="$(SYNTH_STAGES)" SYNTH_PARAMETERS="$(SYNTH_PARAMETERS)" \
+	SYNTH_BOXES_BY_PARAMETERS=$(if $(SYNTH_BOXES),1,0) \
 	$(synth_run) 2>&1 | tee $(SYNTH_DIR)/synth.log
 
 # Area of each unit, from a run that keeps the units apart. Its slack and
@@ -260,6 +261,7 @@ EQ_HINTS   ?= $(EQ_IN)/stages
 EQ_BUDGET  ?= 5400
 EQ_THREADS ?= 3
 EQ_RSS_GB  ?= 10
+EQ_UNSET   ?=
 EQ_OWN      = $(if $(filter $(EQ_IN)/%,$(1)),$(1),$(EQ_IN)/given/$(notdir $(1)))
 EQ_CAND    := $(call EQ_OWN,$(EQ_NETLIST))
 EQ_GUIDE   := $(if $(EQ_HINTS),$(call EQ_OWN,$(EQ_HINTS)))
@@ -280,9 +282,44 @@ eq: $(EQ_IN)/$(TOP).ref.v
 	@start=$$SECONDS; \
 	( $(call eq_run,$(EQ_DIR),$(TOP),$(EQ_IN:$(EQ_DIR)/%=%)/$(TOP).ref.v, \
 	    $(EQ_CAND:$(EQ_DIR)/%=%),$(EQ_GUIDE:$(EQ_DIR)/%=%),$(abspath $(CELL_LIBS) $(MACRO_LIBS)), \
-	    clk,$(EQ_BUDGET),$(EQ_THREADS),$(RESET),$(EQ_RSS_GB)) ); status=$$?; \
+	    clk,$(EQ_BUDGET),$(EQ_THREADS),$(RESET),$(EQ_RSS_GB),$(EQ_UNSET)) ); status=$$?; \
 	echo "eq: exit $$status after $$((SECONDS - start)) s"; \
 	[ $$status -eq 0 ]
+
+# make eq-units proves each unit of SYNTH_UNITS, synthesized as its own top,
+# and then the top level with the units as black boxes, which are compared at
+# their pins. The units' own netlists are not the flat netlist of make synth,
+# which optimises across the unit boundaries.
+EQ_UNITS      ?= $(SYNTH_UNITS) top
+EQ_UNITS_DIR  := build/eq_units
+EQ_UNIT_RUN    = $(MAKE) --no-print-directory eq SDC=$(SDC) EQ_DIR=$(EQ_UNITS_DIR)/$(1) \
+                 $(if $(filter top,$(1)),SYNTH_BOXES="$(SYNTH_UNITS)",TOP=$(1) \
+                 SYNTH_PARAMETERS="$(UNIT_PARAMETERS_$(1))")
+EQ_UNIT_FORMAT := '%-12s %8s  %-20s %7s\n'
+
+# $(call EQ_UNIT_ROW,UNIT) proves one unit and adds its row to the table
+EQ_UNIT_ROW    = log=$(EQ_UNITS_DIR)/$(1).log; \
+                 $(call EQ_UNIT_RUN,$(1)) > $$log 2>&1; status=$$?; \
+                 cells=$$(sed -n 's/^eq: .*, \([0-9]*\) cell instances$$/\1/p' $$log); \
+                 code=$$(sed -n 's/^eq: exit \([0-9]*\) after.*/\1/p' $$log); \
+                 seconds=$$(sed -n 's/^eq: exit [0-9]* after \([0-9]*\) s$$/\1/p' $$log); \
+                 if [ $$status -eq 0 ]; then result=pass; \
+                 elif [ -n "$$code" ]; then result="fail, exit $$code"; \
+                 else result="fail, no check"; fi; \
+                 printf $(EQ_UNIT_FORMAT) $(1) "$${cells:--}" "$$result" "$${seconds:--}" \
+                   | tee -a $(EQ_UNITS_DIR)/table.txt
+
+# Widths that the top level gives the context store, from the unit packages
+UNIT_PARAMETERS_tqm_ctx := TimW=120 LineW=736 AgcW=147 EqW=127 EqLineW=752 \
+                           CoefRowW=1920 CarW=600 SlcW=86 SupW=54
+
+.PHONY: eq-units
+eq-units:
+	@mkdir -p $(EQ_UNITS_DIR)
+	@rm -f $(EQ_UNITS_DIR)/table.txt
+	@$(foreach unit,$(EQ_UNITS),$(call EQ_UNIT_ROW,$(unit));) true
+	@echo; printf $(EQ_UNIT_FORMAT) unit cells result seconds; cat $(EQ_UNITS_DIR)/table.txt
+	@! grep -q ' fail ' $(EQ_UNITS_DIR)/table.txt
 
 # -----------------------------------------------------------------------------
 # Gate-level tests, outside CI but for the RTL run of the reset test
