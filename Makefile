@@ -212,6 +212,11 @@ synth:
 # cell count are not those of make synth, which flattens the design.
 SYNTH_UNITS := tqm_reg tqm_ctx tqm_car_mix tqm_tim tqm_agc tqm_eq tqm_car tqm_slc tqm_sup
 
+# A unit synthesized as its own top is given the parameters that the top level
+# sets, which for the context store are the segment widths of the unit packages
+UNIT_PARAMETERS_tqm_ctx := TimW=120 LineW=736 AgcW=147 EqW=127 EqLineW=752 \
+                           CoefRowW=1920 CarW=600 SlcW=86 SupW=54
+
 synth-area:
 	@$(MAKE) --no-print-directory synth SYNTH_DIR=build/synth_area SYNTH_KEEP="$(SYNTH_UNITS)"
 
@@ -234,7 +239,7 @@ pnr:
 pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
 	@$(MAKE) --no-print-directory synth TOP=$* SDC=$(SDC) SYNTH_DIR=$(PNR_DIR)/$*/synth \
-	  SYNTH_THREADS=$(PNR_CORES) > /dev/null
+	  SYNTH_THREADS=$(PNR_CORES) SYNTH_PARAMETERS="$(UNIT_PARAMETERS_$*)" > /dev/null
 	@rm -rf $(PNR_DIR)/$*/flow $(PNR_DIR)/$*/status.txt $(PNR_DIR)/$*/seconds.txt \
 	  $(PNR_DIR)/$*/routed.v
 	@mkdir -p $(PNR_DIR)/$*/flow
@@ -308,10 +313,6 @@ EQ_UNIT_ROW    = log=$(EQ_UNITS_DIR)/$(1).log; \
                  else result="fail, no check"; fi; \
                  printf $(EQ_UNIT_FORMAT) $(1) "$${cells:--}" "$$result" "$${seconds:--}" \
                    | tee -a $(EQ_UNITS_DIR)/table.txt
-
-# Widths that the top level gives the context store, from the unit packages
-UNIT_PARAMETERS_tqm_ctx := TimW=120 LineW=736 AgcW=147 EqW=127 EqLineW=752 \
-                           CoefRowW=1920 CarW=600 SlcW=86 SupW=54
 
 .PHONY: eq-units
 eq-units:
