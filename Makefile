@@ -291,15 +291,16 @@ eq: $(EQ_IN)/$(TOP).ref.v
 	echo "eq: exit $$status after $$((SECONDS - start)) s"; \
 	[ $$status -eq 0 ]
 
-# make eq-units proves each unit of SYNTH_UNITS, synthesized as its own top,
-# and then the top level with the units as black boxes, which are compared at
-# their pins. The units' own netlists are not the flat netlist of make synth,
-# which optimises across the unit boundaries.
+# make eq-units proves the design one unit of SYNTH_UNITS at a time. Each run
+# synthesizes the top level with every other unit as a black box, so the unit
+# under proof keeps the parameters and interface widths that the top level
+# gives it. The row top has all the units as boxes. Boxes are compared at their
+# pins. The netlists proved are not the flat netlist of make synth, which
+# optimises across the unit boundaries.
 EQ_UNITS      ?= $(SYNTH_UNITS) top
 EQ_UNITS_DIR  := build/eq_units
 EQ_UNIT_RUN    = $(MAKE) --no-print-directory eq SDC=$(SDC) EQ_DIR=$(EQ_UNITS_DIR)/$(1) \
-                 $(if $(filter top,$(1)),SYNTH_BOXES="$(SYNTH_UNITS)",TOP=$(1) \
-                 SYNTH_PARAMETERS="$(UNIT_PARAMETERS_$(1))")
+                 SYNTH_BOXES="$(filter-out $(1),$(SYNTH_UNITS))"
 EQ_UNIT_FORMAT := '%-12s %8s  %-20s %7s\n'
 
 # $(call EQ_UNIT_ROW,UNIT) proves one unit and adds its row to the table
@@ -320,7 +321,7 @@ eq-units:
 	@rm -f $(EQ_UNITS_DIR)/table.txt
 	@$(foreach unit,$(EQ_UNITS),$(call EQ_UNIT_ROW,$(unit));) true
 	@echo; printf $(EQ_UNIT_FORMAT) unit cells result seconds; cat $(EQ_UNITS_DIR)/table.txt
-	@! grep -q ' fail ' $(EQ_UNITS_DIR)/table.txt
+	@! grep -q ' fail, ' $(EQ_UNITS_DIR)/table.txt
 
 # -----------------------------------------------------------------------------
 # Gate-level tests, outside CI but for the RTL run of the reset test
