@@ -1331,8 +1331,35 @@ Variable        Default                              Meaning
 ``EQ_THREADS``  3                                    threads of synthesis and
                                                      of the proof
 ``EQ_RSS_GB``   10                                   memory budget of the proof
+``EQ_UNSET``    empty                                what a register that no
+                                                     reset sets may power up
+                                                     as (empty for the
+                                                     checker's default)
 ``EQ_DIR``      ``build/eq``                         folder of the check
 ==============  ===================================  ===========================
+
+The flat netlist is too large for the checker to decide, so ``make eq-units``
+takes the design one unit at a time. For each unit of the ``make synth-area``
+list the top level is synthesized with the other eight units as black boxes,
+and the netlist is proved against a reference with the same boxes, which are
+compared at their pins. The unit under proof therefore keeps the parameters
+and interface widths that the top level gives it. A last run (row ``top``)
+has all nine units as boxes. Each proof is a run of ``make eq`` in its own
+folder under ``build/eq_units``, and the target prints one row for every run
+(cells, result and seconds) and fails unless every proof passes.
+
+Together these proofs cover the RTL of the whole design, but the netlists
+they prove are not the flat netlist of ``make synth``. Synthesis of the flat
+design optimises across the unit boundaries, so its cells and registers
+differ from those of the unit netlists joined at their pins. The unit proofs
+show that synthesis maps each unit correctly in its place in the design. They
+carry over to a layout only when the layout is made from the same netlists.
+
+Note that a unit synthesized as its own top (``make synth TOP=tqm_eq``, and
+the unit layouts of ``make pnr``) is not the unit of the design. Its
+interface ports take the default width of their interface (8 bits for a
+context segment) instead of the width set in the top level, so such a
+netlist is proved only against the same narrow RTL.
 
 6.2 Gate-Level Test
 -------------------
@@ -1408,6 +1435,32 @@ reset from X, RTL   4,040 cycles checked, 7 reads, 25       ``make xreset-rtl``
 reset from X,       the same counts, no X, in 106 s         ``make xreset-gate``
 netlist
 ==================  ======================================  ===================
+
+The proofs of ``make eq-units`` on this revision are listed below, one run at
+a time on one thread of a shared host. The cells are those of each run's
+netlist, which holds the unit and the top level (7,275 cells with every unit
+as a box). Every run passed with exit 0, with the eight or nine boxes
+compared at their pins, in 12 minutes in all with synthesis. The largest
+proof, the equalizer, peaked at 3.3 GB.
+
+============  ========  ======  =======
+Unit          Cells     Result  Seconds
+============  ========  ======  =======
+tqm_reg       61,190    pass    78
+tqm_ctx       100,524   pass    81
+tqm_car_mix   29,269    pass    49
+tqm_tim       47,877    pass    63
+tqm_agc       27,855    pass    29
+tqm_eq        153,901   pass    95
+tqm_car       76,050    pass    79
+tqm_slc       12,097    pass    12
+tqm_sup       15,127    pass    13
+top           7,275     pass    7
+============  ========  ======  =======
+
+The routed slicer of the table above was laid out from the slicer as its own
+top, so its context segment is 8 bits wide instead of 86, and that proof
+does not cover the slicer of the design.
 
 7 Context Store Proof
 =====================
