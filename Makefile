@@ -213,7 +213,9 @@ synth:
 SYNTH_UNITS := tqm_reg tqm_ctx tqm_car_mix tqm_tim tqm_agc tqm_eq tqm_car tqm_slc tqm_sup
 
 # A unit synthesized as its own top is given the parameters that the top level
-# sets, which for the context store are the segment widths of the unit packages
+# sets, which for the context store are the segment widths of the unit packages.
+# Its interface ports still take the default width of their interface, so
+# such a unit is narrower than the one in the design.
 UNIT_PARAMETERS_tqm_ctx := TimW=120 LineW=736 AgcW=147 EqW=127 EqLineW=752 \
                            CoefRowW=1920 CarW=600 SlcW=86 SupW=54
 
