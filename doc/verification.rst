@@ -1422,7 +1422,13 @@ Check               Result                                  Make target
 equivalence, flat   not proved, which fails: no answer      ``make eq``
 netlist             (exit 2) within a budget of 2,280 s
                     with the reset in the job, and none
-                    after 3,641 s without it
+                    after 3,641 s without it. On this
+                    revision (457,444 cells) with
+                    ``EQ_UNSET=chosen_after_reset``, no
+                    answer (exit 2) at the end of a
+                    2,400 s budget on two threads, peak
+                    6.1 GB, because no relation between
+                    the registers was found
 equivalence,        proved equal to the RTL of ``tqm_slc``  ``make eq``
 routed slicer       in 5 s, 2,980 instances with fill and
                     tap cells
