@@ -16,9 +16,15 @@ IFS=$'\t' read -r _ _ file line _ old new _ <<< "$row"
 
 work=$root/build/mutants/equiv/$id${PROOF_SUFFIX:-}
 mkdir -p "$work"
-OLD=$old NEW=$new awk -v target="$line" '
-  NR == target { at = index($0, ENVIRON["OLD"]); if (at) $0 = substr($0, 1, at - 1) ENVIRON["NEW"] substr($0, at + length(ENVIRON["OLD"])) }
-  { print }' "$root/$file" > "$work/mutated.sv"
+# A line that does not hold the old text would leave the copy unchanged and
+# prove nothing, so the run stops there.
+if ! OLD=$old NEW=$new awk -v target="$line" '
+  NR == target { at = index($0, ENVIRON["OLD"]); if (at) { $0 = substr($0, 1, at - 1) ENVIRON["NEW"] substr($0, at + length(ENVIRON["OLD"])); applied = 1 } }
+  { print }
+  END { exit !applied }' "$root/$file" > "$work/mutated.sv"; then
+  echo "prove.sh: line $line of $file does not hold the text of $id" >&2
+  exit 1
+fi
 
 gold=()
 gate=()
