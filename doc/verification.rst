@@ -1624,10 +1624,11 @@ without the reset edge fails on both, with ``m_axis_tvalid`` and ``irq`` at X.
 -----------
 
 The results are listed below. The flat netlist is that of ``make synth``
-(455,851 cells and 96,546 registers), and the routed one is a layout trial of
-the slicer unit alone, proved with ``TOP=tqm_slc`` and ``EQ_NETLIST`` naming
-it. The runs shared the host with other work, so their times are only a
-guide.
+(455,851 cells and 96,546 registers on revision 2ed81ec, 457,444 cells on this
+revision), and the routed one is a layout trial of the slicer unit alone,
+proved with ``TOP=tqm_slc`` and ``EQ_NETLIST`` naming it. The gate-level and
+reset rows were run on this revision. The runs shared the host with other
+work, so their times are only a guide.
 
 ==================  ======================================  ===================
 Check               Result                                  Make target
@@ -1648,7 +1649,7 @@ routed slicer       in 5 s, 2,980 instances with fill and
 gate-level test     ``smoke16`` in full, 644,268 cycles      ``make gate``
                     and 28,785 beats, every beat equal to
                     the model, the same counts as the RTL,
-                    in 2,362 s (273 cycles/s)
+                    in 475 s (1,356 cycles/s)
 reset from X, RTL   4,040 cycles checked, 7 reads, 25       ``make xreset-rtl``
                     beats, no X, in 5 s
 reset from X,       the same counts, no X, in 106 s         ``make xreset-gate``
@@ -1830,40 +1831,27 @@ the level was left as it is.
 8.3 Run Time
 ------------
 
-The time of each step is given below. Before is the previous revision, run
-step by step as its ``make ci`` runs them but with three jobs in place of four
-for test and of eight for coverage and the top-level builds. After is ``make
-ci CI_JOBS=3 TOP_JOBS=3`` on this revision. Both ran on the 8-core development host
-together with the jobs of others, at a load of 15 to 57, so every figure is
-several times that of a dedicated 8-core host. The run before was stopped
-after 28 minutes, so that the run after could finish in the time available,
-and the steps marked as separate were run alone on a copy of the tree.
+The time of each step is given below for the previous revision, run step by
+step with three jobs on a shared host, and for a full ``.ci/run`` of this
+revision on a clean clone with an empty HOME, on the 8-core development host
+while one gate-level simulation and one synthesis of the units ran beside it.
 
 ==========  ====================================  ==============================
-Step        Before                                After
+Step        Previous revision                     This revision
 ==========  ====================================  ==============================
-lint        63 s                                  434 s, at a load of 57
-test        stopped after 27 min, with the unit   3,585 s, of which 14 min for
-            runs done in 14 min and the three     the unit runs, 22 min for the
-            top-level builds unfinished after     three top-level builds and
-            12 min                                24 min for the 38 top-level
-                                                  runs
-elab        3 s (separate, one job)               2 s
-formal      1,268 s for two channels (separate)   995 s for two and three
-                                                  channels, 1,178 s in a
-                                                  separate run with two jobs
-coverage    not run, a second build and run of    2 s
-            every Verilator test of group ci
-mutants     not run                               stopped after 7 min at the
-                                                  deadline, with M022 and M023
-                                                  killed and M021 waived, and
-                                                  M001 and M029 killed in a
-                                                  separate run of 253 s
+lint        63 s                                  18 s
+test        stopped after 27 min with the three   994 s
+            top-level builds unfinished
+elab        3 s                                   1 s
+formal      1,268 s for two channels              312 s for two and three
+                                                  channels
+coverage    a second build and run of every       1 s, merge only
+            Verilator test of group ci
+mutants     not run                               304 s
+total       55 to 60 min in earlier full runs     1,630 s
 ==========  ====================================  ==============================
 
-All 45 runs of the test step passed, the 9 known tests failed on their
-targets with no scoreboard mismatch, and the coverage step passed with
-1,230 of 1,238 lines (99.4 %), 798 of 834 branches (95.7 %) and every cover
-point hit. The mutant rows that ran gave the verdicts of the table, M001 by
-``tb-vl-ctx``, and M022, M023 and M029 by top-level tests built at -O1
-without coverage. The other 25 rows were not run after the change.
+In this run all 48 runs of the test step passed, the 13 known tests missed
+their targets with no scoreboard mismatch, the coverage step passed with
+1,237 of 1,241 lines (99.7 %), 762 of 798 branches (95.5 %) and every cover
+point hit, and the mutant table gave 27 killed, 1 equivalent and 2 waived.
