@@ -72,148 +72,194 @@ make ci
 
 It runs lint (Verilator `-Wall` and slang on the three builds, a parse and
 layout check of every SystemVerilog file in Verible, and a parse of every
-document), the unit and top-level tests, the synthesis elaboration check, the
-proof of the context store at two channels, line and branch coverage with the
-test plan's cover points, and the mutant table. Each step prints its run
-time.
-`.ci/run` installs what these need and calls it. Three targets stay outside CI
-because of their run time: `make synth` synthesizes the full design
-(`make synth-area` keeps the units apart to give the area of each),
-`make test-top-long` runs the long MER, SER and recovery cases on the design,
-and `make model-long` runs the long recovery cases on the bit-exact model
-alone. The tools behind each step are listed in `tools/README.rst`.
+document), the unit and top-level tests with the reset-from-X test of the
+RTL, the synthesis elaboration check, the proof of the context store at two
+and three channels, line and branch coverage with the test plan's cover
+points (merged from the coverage data of the test step), and the mutant
+table. Each step prints its run time. `.ci/run` installs what these need and
+calls it.
+
+The targets below stay outside CI because of their run time.
+
+| Target | What it runs |
+| --- | --- |
+| `make synth` | synthesis of the full design at the slow corner (`make synth-area` keeps the units apart) |
+| `make pnr` | synthesis, then place and route of the whole design under the stock ASAP7 flow, from `syn/pnr/config.mk` and `syn/tqm_top.sdc`, with a check of the routed figures |
+| `make eq`, `make eq-units` | equivalence of a netlist with the RTL, whole or unit by unit |
+| `make gate`, `make xreset-gate` | `smoke16` on the synthesized netlist against the model, and the reset-from-X test on the netlist |
+| `make test-top-long` | the long MER, SER, echo, pull-in and recovery cases on the design |
+| `make model-long` | the long recovery and pull-in cases on the bit-exact model alone |
+
+The tools behind each step are listed in `tools/README.rst`.
 
 ## Measured Results
 
 The table gives each figure with the requirement it answers and the make
 target that measured it. The floating-point receiver is
-`dv/stim/tqm_float_rx.py` on the same case. The long runs of
-`make test-top-long` were made on the design at the previous revision
-(0e8ee3e), before the delay-line, band-edge, freeze and phase-jump changes.
-The bit-exact model of this revision, run on the same stimulus, gives the
-same error counts and lock times on every SER and MER case of that set.
-Where a row says design and model, `make model-long` on this revision gave
-the same figure as the design.
+`dv/stim/tqm_float_rx.py` on the same case. Unless a row says otherwise, a
+figure was measured on the design of this revision. The RTL of this revision
+differs from that of revision 2ed81ec only by pipelining and by two shared
+modules (the slot-rate hold chain and the rotation), and every CI and known
+test gave the same beats on both. The rows marked 0e8ee3e were measured on
+the design at that older revision; the bit-exact model gave the same figures
+at revision 2ed81ec and was not rerun on them since.
 
 | Figure | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
 | MER, 256-QAM, 31.4 dB Es/N0, 7 MBd at 20 Msps | within 0.5 dB of the floating-point receiver (31.15 dB) | 30.86 dB (MER register), 30.74 dB (soft outputs) over 4,999 locked symbols | `make test` (`mer256_ci`) |
-| MER, 256-QAM, 31.4 dB, 1 MBd at 20 Msps | within 0.5 dB of the floating-point receiver (31.22 dB) | 30.91 dB (register), 30.84 dB (soft) over 40,007 locked symbols | `make test-top-long` (`mer256`) |
+| MER, 256-QAM, 31.4 dB, 1 MBd at 20 Msps (0e8ee3e) | within 0.5 dB of the floating-point receiver (31.22 dB) | 30.91 dB (register), 30.84 dB (soft) over 40,007 locked symbols | `make test-top-long` (`mer256`) |
 | SER on AWGN, Fs/Rs 2.86, 16 channels each | agrees with theory | SER and implementation loss: 16-QAM 1.48e-3 (0.26 dB), 32-QAM 1.49e-3 (0.29 dB), 64-QAM 1.30e-3 (0.22 dB), 128-QAM 1.36e-3 (0.22 dB), 256-QAM at 30.1 dB 2.13e-3 (0.56 dB), each inside the 99% band of theory with the 1 dB allowance of the check | `make test` (`ser16_ci` to `ser256_ci`) |
-| SER on AWGN, Fs/Rs 2.86, 160,000 symbols per mode | agrees with theory | 16-QAM 1.43e-3 (0.23 dB), 32-QAM 1.40e-3 (0.25 dB), 64-QAM 1.28e-3 (0.21 dB), 128-QAM 1.46e-3 (0.27 dB), 256-QAM 1.81e-3 (0.44 dB), each inside the 99% band | `make test-top-long` (`ser16_2p86` to `ser256_2p86`) |
-| SER on AWGN, Fs/Rs 20, 160,000 symbols per mode | agrees with theory | 16-QAM 1.45e-3 (0.24 dB), 32-QAM 1.46e-3 (0.28 dB), 64-QAM 1.32e-3 (0.23 dB), 128-QAM 1.62e-3 (0.35 dB), 256-QAM 1.82e-3 (0.44 dB), each inside the 99% band | `make test-top-long` (`ser16_20` to `ser256_20`) |
-| Lock from a cold start on AWGN at zero offset | every channel within the bound of the sequencer chapter (8,192, 8,192, 12,288, 12,288 and 16,384 symbols for 16 to 256-QAM) | 80 of 80 channels in CI, at most 3,073, 4,097, 6,145, 4,097 and 7,169 symbols; 160 of 160 in the long SER set, at most 4,097, 4,097, 6,145, 8,193 and 10,241 | `make test`, `make test-top-long` |
-| LMS lock, carrier within +-5% of Rs, 64 and 256-QAM, 1 and 7 MBd | within 100,000 symbols | 14 of 16 channels, at 7,169 to 34,533 symbols; 256-QAM at 7 MBd at -5% and -2.5% not locked after 110,000 (design and model) | `make test-top-long`, `make model-long` (`pullin5`) |
-| LMS lock, carrier within +-18% of Rs | within 400,000 symbols | 15 of 16 channels, at 29,224 to 293,829 symbols; 256-QAM at 1 MBd at +18% not locked after 420,000 (design and model) | `make test-top-long`, `make model-long` (`pullin18`) |
-| MER cost of 100 kHz peak-to-peak 120 Hz FM, 256-QAM, 31.4 dB | at most 1 dB | 7 MBd: 0.31 dB from the MER register (30.73 against 31.04 dB), none from the soft outputs (30.84 against 30.79 dB over 100,006 symbols, design and model). 1 MBd: the channel with FM does not lock | `make test-top-long`, `make model-long` (`fm100k_7mbd`, `fm100k_1mbd`) |
-| Impulse bursts of 1 to 40 us at 20 dB while LOCKED | ridden through, erasures flagged | `impulse_ci` and `fm_impulse7_ci` (a 40 us burst at the steepest slope of 100 kHz FM at 7 MBd) stay LOCKED with every burst symbol flagged. The long `impulse` case, on the design of this revision, keeps all three channels LOCKED | `make test` (`impulse_ci`, `fm_impulse7_ci`), `make test-top-long` (`impulse`) |
-| 10 us dropout, new phase and timing | loss within 2,048 symbols, warm relock within 20,000 | 7 MBd and 5.36 MBd 256-QAM: loss after 0 and 17 symbols, LOCKED again after 2,394 and 2,377 through WARM. 1 MBd 64-QAM: out of lock before the dropout | `make test` (`dropout_ci`, group known) |
-| 90-degree phase jump, 16 and 256-QAM | reported (with its direction, in the specification) | CI case: 10 of 16 jumps reported, 7 with the right direction (8 of 8 at 16-QAM, 2 of 8 at 256-QAM). Long cases on the design of this revision: 16-QAM 18 of 18 reported (12 right), 256-QAM 21 of 36 reported (11 right). No false alarm in 99,732 locked symbols of the CI case and 376,458 of `phase_jump_fa` | `make test` (`phase_jump_ci`, group known), `make test-top-long` (`phase_jump_p90`, `phase_jump_m90`, `phase_jump_fa`) |
+| SER on AWGN, Fs/Rs 2.86 and 20, 160,000 symbols per mode (0e8ee3e) | agrees with theory | at 2.86: 1.43e-3 (0.23 dB), 1.40e-3 (0.25 dB), 1.28e-3 (0.21 dB), 1.46e-3 (0.27 dB), 1.81e-3 (0.44 dB) for 16 to 256-QAM; at 20: 1.45e-3 (0.24 dB), 1.46e-3 (0.28 dB), 1.32e-3 (0.23 dB), 1.62e-3 (0.35 dB), 1.82e-3 (0.44 dB), each inside the 99% band | `make test-top-long` (`ser16_2p86` to `ser256_20`) |
+| Lock from a cold start on AWGN at zero offset | every channel within the bound of the sequencer chapter (8,192, 8,192, 12,288, 12,288 and 16,384 symbols for 16 to 256-QAM) | 80 of 80 channels in CI, at most 3,073, 4,097, 6,145, 4,097 and 7,169 symbols | `make test` |
+| LMS lock, carrier at +-2.5% and +-5% of Rs, all five constellations, 1 and 7 MBd | within 100,000 symbols | 26 of 40 channels, at 8,193 to 56,323 symbols: 16-QAM 8 of 8, 32-QAM 4 of 8 (+-5% only), 64-QAM 8 of 8, 128-QAM 0 of 8, 256-QAM 6 of 8 (+2.5% at 7 MBd and -5% at 1 MBd not locked after 110,000). Design and model agreed on all 4,400,273 beats | `make test-top-long`, `make model-long` (`pullin5_all_7n`, `_7p`, `_1n`, `_1p`) |
+| LMS lock, carrier at +-18% of Rs, all five constellations, 1 and 7 MBd | within 400,000 symbols | 11 of 20 channels, at 37,000 to 314,356 symbols: 16-QAM 4 of 4, 64-QAM 4 of 4, 256-QAM 3 of 4 (+18% at 7 MBd not locked after 420,000), 32 and 128-QAM 0 of 4. Lock times from the model; design and model agreed on every beat of 17 channels over the whole case and of the three other channels over their first 100,000 symbols | `make model-long`, `make test-top-long` (`pullin18_all_7`, `pullin18_all_1`) |
+| LMS lock, 64 and 256-QAM at +-2.5% and +-5% and at +-18% (0e8ee3e) | within 100,000 and 400,000 symbols | 14 of 16 and 15 of 16 channels | `make test-top-long` (`pullin5`, `pullin18`) |
+| MER cost of 100 kHz peak-to-peak 120 Hz FM, 256-QAM, 31.4 dB | at most 1 dB | 7 MBd: 0.31 dB from the MER register (30.73 against 31.04 dB), none from the soft outputs (30.84 against 30.79 dB over 100,006 symbols). 1 MBd: the channel with FM does not lock. Model of this revision | `make model-long` (`fm100k_7mbd`, `fm100k_1mbd`) |
+| Lock and MER on the five echo models of "Performance of a 256-QAM Demodulator/Equalizer in a Cable Environment" (Section 3.8.5), 64 and 256-QAM at 7 and 1 MBd, 31.4 dB | every channel within its lock bound, MER within 0.5 dB of the floating-point receiver | 13 of 20 channels lock, at 3,073 to 13,313 symbols, with soft MER 0.20 to 0.46 dB below the receiver. Never locked: 256-QAM at 7 MBd on every model, 64-QAM at 7 MBd with the strong reflection, 256-QAM at 1 MBd with CableLabs 2. The MER register of two locked channels reads 0.51 and 0.59 dB below the receiver | `make test` (`mer_cl1_ci` to `mer_micro_ci`, group known), `make test-top-long` (`mer_cl1` to `mer_micro`) |
+| CableLabs 2 echo with the sweep, +-5% at 7 MBd | within 100,000 symbols | 64-QAM at 19,592 and 30,885 symbols; 256-QAM not locked after 110,000 | `make test` (`echo_sweep_ci`, group known), `make test-top-long` (`echo_sweep`) |
+| Impulse bursts of 1 to 40 us at 20 dB while LOCKED | ridden through, erasures flagged | `impulse_ci` and `fm_impulse7_ci` (a 40 us burst at the steepest slope of 100 kHz FM at 7 MBd) stay LOCKED with every burst symbol flagged | `make test` (`impulse_ci`, `fm_impulse7_ci`) |
+| 10 us dropout, new phase and timing | loss within 2,048 symbols, warm relock within 20,000 | `dropout_ci`: loss 0, 17 and -1 symbols from the dropout, LOCKED again through WARM after 2,394, 2,377 and 2,395 symbols. Long `dropout`: 64-QAM at 1 MBd loss after 22, WARM relock after 1,588; 256-QAM at 7 MBd relocks through COLD after 5,827; the 5.36 MBd channel at +12% first locks after 39,937 symbols, beyond its bound | `make test` (`dropout_ci`), `make test-top-long` (`dropout`) |
+| Relock through COLD after a loss with no save | within the lock bound from the loss | 4,097 symbols on both channels | `make test` (`cold_early_ci`) |
+| Warm reacquisition at +12% with the sweep on | within 20,000 symbols | 64-QAM after 2,432 (7 MBd) and 1,983 (1 MBd) symbols; 256-QAM falls from WARM to COLD and never relocks | `make test-top-long` (`warm12`) |
+| Sweep out of a quarter-turn false lock at +18% | within 400,000 symbols | LOCKED after 81,569 and 79,329 symbols, after 7 COLD visits each | `make test-top-long` (`false_lock`) |
+| 90-degree phase jump, 16 and 256-QAM | reported (with its direction, in the specification) | CI case: 10 of 16 jumps reported, 7 with the right direction (8 of 8 at 16-QAM, 2 of 8 at 256-QAM). Long cases (0e8ee3e and 2ed81ec): 16-QAM 18 of 18 (12 right), 256-QAM 21 of 36 (11 right). Jumps at random fractions of a symbol (`jump_frac_ci`): 16-QAM 4 of 4 reported (2 right), 64-QAM 8 of 8 (6 right), 256-QAM 1 of 4 (wrong direction). No false alarm in 376,458 locked symbols of `phase_jump_fa` | `make test` (`phase_jump_ci`, `jump_frac_ci`, group known), `make test-top-long` |
 | Quarter-turn false lock, 16-QAM at +-14% and +-15% with the sweep at 0 | never LOCKED on the alias | never LOCKED, COLD counted on all four channels; true locks of the same case at +2% and +-10% pass the check | `make test` (`band_edge_ci`, `band_pass_ci`) |
-| Output beats against the bit-exact model | every beat of every channel | every beat of every CI test and of every known test matches | `make test` |
-| Setup slack at 2083 ps, ASAP7 slow corner | no negative slack | -22.5 ps worst over 5 failing endpoints, -70.2 ps total, 454,741 cells, 96,690 registers, 94,101 um^2 | `make synth` |
-| Issue spacing and context isolation | proved | proved unbounded at 2 channels in CI, and at 3 channels on request (41 minutes on a loaded host) | `make formal`, `make formal FORMAL_TASKS="ch2 ch3"` |
-| Line and branch coverage of `rtl/` | 90% and every cover point | 99.4% of lines (1,232 of 1,240), 95.7% of branches (802 of 838), every cover point hit | `make coverage` |
+| Output beats against the bit-exact model | every beat of every channel | every beat of the 35 CI tests and of the 13 known tests matches | `make test` |
+| Setup slack at 2083 ps, ASAP7 slow corner | no negative slack | +64.4 ps worst, no failing endpoint, 457,444 cells, 96,362 registers, 94,352 um^2 | `make synth` |
+| Layout at 2083 ps, whole design, setup at WC and hold at BC | every net routed, no router DRC violation, no negative slack | 514,978 cells and 18 RAM macros, 100,056 um^2 at 42.2% utilisation; setup +42.2 ps (WC), hold +12.1 ps (BC) and +39.1 ps (WC); 0 DRC violations, 0 unrouted nets, 0 opens; 923 s on four cores | `make pnr` |
+| Netlist equal to the RTL | each routed netlist proved | every unit of the synthesized design proved in place, with the other units as black boxes, and the top level over the nine unit boxes: 10 of 10 proofs passed, 7,275 to 153,901 cells each, 12 minutes with synthesis. The flat netlist of 457,444 cells gave no answer within 2,400 s, and the routed netlist was not proved | `make eq-units`, `make eq` |
+| Synthesized netlist against the model | passes one top-level test | `smoke16` in full, 644,268 cycles and 28,785 beats, every beat equal to the model, in 475 s | `make gate` |
+| Control outputs after a reset from X | every control output known | RTL and synthesized netlist: 4,040 cycles after a one-edge reset, 7 reads, 25 beats, no X on any control output | `make test` (`xreset-rtl`), `make xreset-gate` |
+| Issue spacing and context isolation | proved | proved unbounded at 2 and 3 channels in CI, 22 property groups, 312 s; each proved property also runs as a concurrent assertion in the ctx unit testbench in both simulators | `make formal` |
+| Line and branch coverage of `rtl/` | 90% and every cover point | 99.7% of lines (1,237 of 1,241), 95.5% of branches (762 of 798), every cover point hit | `make coverage` |
 | Mutant table, 30 rows | every fault caught, at most two waived | 27 caught, 1 proved equivalent (M018, proof rerun on this revision), 2 waived | `make mutants` |
-| Simulation speed | | 16,800 to 30,000 cycles/s per test, three tests at a time on an 8-core host | `make test` |
+| CI run time | aim of 30 minutes | 1,630 s for `make ci` in a full `.ci/run` on a clean clone, on the 8-core host with one gate-level simulation beside it: lint 18 s, test 994 s, elab 1 s, formal 312 s, coverage 1 s, mutants 304 s | `.ci/run` |
 
-The area of each unit is given below, from `make synth-area`, which keeps the
-units apart and so totals more than the flat run of `make synth`. The
-context store includes the RAM macros. The columns before are from the
-previous revision, whose timing and equalizer units carried their delay
-lines from the context read to the write of their loop state. The two lines
-now have segments of their own (TIM line, read at 17 and written at 19, and
-EQ line, read at 22 and written at 31). Their loop-state segments became
-small enough for flops, which moves cells into the context store.
+The area of each unit is given below, from `make synth-area` on this
+revision and on revision 2ed81ec, which keeps the units apart and so totals
+more than the flat run of `make synth`. The context store includes the RAM
+macros. The timing pass grew the carrier unit by about 2,200 cells.
 
-| Unit | Cells before | Cells | Area before (um^2) | Area (um^2) | Registers |
+| Unit | Cells at 2ed81ec | Cells | Area at 2ed81ec (um^2) | Area (um^2) | Registers |
 | --- | ---: | ---: | ---: | ---: | ---: |
-| tqm_ctx | 77,743 | 93,496 | 40,482 | 39,792 | 25,170 |
-| tqm_eq | 160,085 | 147,278 | 23,816 | 21,682 | 22,296 |
-| tqm_car | 69,578 | 69,949 | 10,427 | 10,501 | 17,630 |
-| tqm_tim | 60,415 | 40,332 | 9,349 | 6,191 | 7,447 |
-| tqm_reg | 55,358 | 53,861 | 7,760 | 7,671 | 13,821 |
-| tqm_car_mix | 22,538 | 22,480 | 3,000 | 2,992 | 2,729 |
-| tqm_agc | 17,167 | 20,267 | 2,463 | 2,934 | 3,189 |
-| tqm_sup | 6,230 | 7,467 | 1,028 | 1,209 | 2,292 |
-| tqm_slc | 4,863 | 4,818 | 695 | 696 | 957 |
-| top level | 7,372 | 7,339 | 1,090 | 1,087 | 2,093 |
-| total | 481,349 | 467,287 | 100,110 | 94,756 | 97,624 |
+| tqm_ctx | 93,496 | 93,360 | 39,792 | 39,786 | 25,170 |
+| tqm_eq | 147,278 | 147,883 | 21,682 | 21,711 | 22,307 |
+| tqm_car | 69,949 | 72,135 | 10,501 | 10,775 | 17,534 |
+| tqm_tim | 40,332 | 40,241 | 6,191 | 6,184 | 7,447 |
+| tqm_reg | 53,861 | 53,643 | 7,671 | 7,655 | 13,821 |
+| tqm_car_mix | 22,480 | 22,391 | 2,992 | 2,993 | 2,729 |
+| tqm_agc | 20,267 | 20,182 | 2,934 | 2,896 | 3,106 |
+| tqm_sup | 7,467 | 7,443 | 1,209 | 1,209 | 2,292 |
+| tqm_slc | 4,818 | 4,833 | 696 | 694 | 957 |
+| top level | 7,339 | 7,366 | 1,087 | 1,088 | 2,093 |
+| total | 467,287 | 469,477 | 94,756 | 94,990 | 97,456 |
 
-In the flat run of `make synth` the register count fell from 103,088 to
-96,690.
+This run, with the units kept apart, reports -309.9 ps on the fan-out of the
+lane mode flop of the equalizer (`square_q`), which the flat run of
+`make synth` leaves to layout at +82.7 ps. The cause of the difference has not
+been analysed, so the run gives the area only.
 
 ## Known Issues
 
-Each entry gives the issue and its reason. None of them fails CI. The tests
-of group known in `dv/harness/tests.txt` run in CI and record their verdict
-without failing it.
+This revision is not release 1.0. Every feature of the requirements is
+built and tested at the top level, and no data corruption or hang is known,
+but the figures below are missed. Each entry gives the issue and its reason.
+None of them fails CI. The tests of group known in `dv/harness/tests.txt` run
+in CI and record their verdict without failing it.
 
-- The clock is missed by a small margin. `make synth` reports -22.5 ps of
-  worst setup slack at 2083 ps over five endpoints: the products of the
-  frequency detector's v and the CMA deviation products of the equalizer.
-  This follows three passes of pipelining. The third pass reached +24.6 ps
-  with no failing endpoint on its own branch, before the band-edge, freeze,
-  jump and delay-line changes were merged, and the same paths moved by up to
-  180 ps between runs in which only other units changed.
-- The phase-jump detector reports every 16-QAM jump of `phase_jump_ci` but
-  only 2 of 8 at 256-QAM, where a turned symbol's slicer error cannot exceed
-  its decision cell. Its direction is right for 7 of the 10 reports. The
-  stimulus places each jump on a symbol instant, where the error pattern of
-  a +90 and a -90-degree jump looks the same, so no rule on the phase error
-  of the neighbouring symbols separates them (`phase_jump_ci`,
-  `phase_jump_p90`, `phase_jump_m90`). In `make model-long` the detector
-  reported one event on 6 of the 8 64-QAM channels of `pullin18` and on the
-  FM channel of `fm100k_7mbd`, which have not been classified as false
-  alarms or cycle slips.
-- The cross constellations (32 and 128-QAM) have no usable frequency
-  detector, because their fourth-power line is weaker than its own
-  self-noise, so their pull-in rests on the carrier loop alone and is not
-  measured.
-- 256-QAM at 7 MBd at -5% and -2.5% of Rs does not lock within 110,000
-  symbols, and 256-QAM at 1 MBd at +18% not within 420,000 (`pullin5`,
-  `pullin18`). In CI, `pullin_ci` leaves 256-QAM at -2% unlocked within its
-  run.
+- Pull-in misses its figures at the cross constellations. 32 and 128-QAM
+  have no usable frequency detector, because their fourth-power line is
+  weaker than its own self-noise, so their pull-in rests on the carrier loop
+  and the sweep. The loop alone pulls in about 1% of Rs at 32-QAM and 0.25%
+  at 128-QAM (`pullin_cross` in `make model-long`), so with 4% sweep steps
+  32-QAM locks at +-5% but not at +-2.5% or +-18%, and 128-QAM at no
+  offset away from zero (`pullin5_all_*`, `pullin18_all_*`). A gap detector
+  that pairs each outer symbol with the last one up to four symbols back
+  was studied in the floating-point receiver (`--fd gap`): it helps 32-QAM
+  and the 256-QAM hand-over, but 128-QAM still never reached its hand-over
+  MER there, so it was not built.
+- 256-QAM misses its pull-in at some offsets: -5% and -2.5% at 7 MBd in
+  `pullin5`, +2.5% at 7 MBd and -5% at 1 MBd in `pullin5_all_*`, +18% at
+  1 MBd in `pullin18` and at 7 MBd in `pullin18_all_7`. The same rate and
+  offset locks in one case and not in another, so the misses follow each
+  case's noise and starting phase more than the offset. In CI, `pullin_ci`
+  leaves 256-QAM at -2% unlocked within its run.
 - Under 100 kHz peak-to-peak residual FM a 1 MBd channel never leaves
   ACQUIRE, because the frequency aid is first order and lags the FM ramp by
   about 0.04 cycles per symbol (`fm_ci`, `fm100k_1mbd`, `fm_impulse1_ci`).
-  The freeze under 1 MBd FM is therefore untested.
-- With the CableLabs 2 echo and the sweep on, the 256-QAM channels do not
-  lock and the 64-QAM channels lock after 19,592 and 30,885 symbols
-  (`echo_sweep_ci`, `echo_sweep`).
-- A +10 dB level step while LOCKED, and 6% hum at 1 MBd, can take a channel
-  out of lock (`level_step_ci`, `hum_ci`). In `level_step_ci` two channels
-  leave LOCKED right after the freeze of the step reaches its longest
-  length. In `dropout_ci` the 1 MBd 64-QAM channel is out of lock when the
-  dropout comes. In the long `dropout` case the 256-QAM 7 MBd channel fails
-  its WARM attempt and relocks through COLD, 5,829 symbols after the
-  dropout, and the 5.36 MBd channel at +12% first locks after 39,937
-  symbols, beyond its bound of 16,384.
-- After a 100 us burst at 7 MBd, 6 of 11 256-QAM channels lost lock on the
+  Second-order aids and a third-order loop in ACQUIRE were tried in the
+  floating-point receiver and wandered before the equalizer converged. The
+  freeze under 1 MBd FM is therefore untested.
+- At 256-QAM and 7 MBd no echo model locks, nor 256-QAM at 1 MBd with
+  CableLabs 2, nor 64-QAM at 7 MBd with the -13 dB reflection (`mer_cl1_ci`
+  to `mer_micro_ci`, `echo_sweep_ci`, `echo_sweep`). CMA runs without the DFE
+  in ACQUIRE, and the main tap at 12 leaves 1.5 symbols of FFE behind it,
+  while each failing channel has an echo more than two symbols late. On the
+  model, a main tap of 6 locks every channel but 256-QAM at 7 MBd with
+  CableLabs 2, at a cost of about 0.7 dB of MER at 1 MBd. The
+  floating-point receiver fails on the same channels, so it gives no MER
+  reference there. The MER register of two locked channels reads 0.51 and
+  0.59 dB below the receiver, while their soft MER is within 0.46 dB.
+- The 256-QAM channels fail their warm reacquisition after a dropout at
+  +12% (`warm12`) and at 7 MBd in the long `dropout` case, where they relock
+  through COLD. In `dropout` the 5.36 MBd channel at +12% first locks after
+  39,937 symbols, beyond its bound of 16,384, and in `phase_jump_fa` the
+  256-QAM 7 MBd channel first locks after 21,505.
+- The phase-jump detector reports every 16-QAM jump of `phase_jump_ci` but
+  only 2 of 8 at 256-QAM, and its direction is right for 7 of 10 reports. A
+  six-symbol window rule with a turn statistic for the direction was studied
+  in the floating-point receiver (`--jump-rule window`,
+  `dv/stim/tqm_jump_study.py`) over jumps on symbol instants and at random
+  fractions of a symbol: it reports 46 of 59 jumps at 256-QAM against 31 for
+  the built rule, with one false alarm each at 64 and 256-QAM, and its
+  direction stays near chance at 256-QAM, so it was not built.
+  `jump_frac_ci` (jumps at random fractions) stays in group known. The
+  unexplained reports in `pullin18` and `fm100k_7mbd` were traced on the
+  model to single noise peaks of 11 to 15 times the mean error energy, with
+  no turn of the decisions, so they are false alarms, not cycle slips. In
+  the `pullin5_all_*` and `pullin18_all_*` runs the detector reported 13
+  events on 11 of 37 locked channels over 5.5 million symbols without a jump.
+- A +10 dB level step while LOCKED takes two channels out of lock right
+  after the freeze of the step reaches its longest length
+  (`level_step_ci`), and 6% square hum takes 256-QAM out of lock at 1 and
+  7 MBd (`hum_ci`; its sine and triangle channels cost at most 0.48 dB).
+  After a 100 us burst at 7 MBd, 6 of 11 256-QAM channels lost lock on the
   model, because the integrator on which the DCO coasts carries its own
-  noise over 750 symbols.
-- Impulse detection uses the on-time interpolant only, not the larger of the
-  mid and on-time powers, and its short power average lets one or two burst
-  symbols into the loops before the freeze starts.
+  noise over 750 symbols. Impulse detection uses the on-time interpolant
+  only, and its short power average lets one or two burst symbols into the
+  loops before the freeze starts.
 - With the offload on, a 16-QAM quarter-turn lock at +13% to +18% never
   reaches the hand-over, so `band_edge18` (the +18% case with the sweep at
   0) never locks without the band-edge check acting, and the check is shown
   on the cases of `band_edge_ci` with the offload off.
-- In the long `impulse` case the 10 dB burst on the 256-QAM channel is not
-  counted as an impulse (2 of 3 counted), although the channel stays LOCKED.
-  In `phase_jump_fa` the 256-QAM 7 MBd channel first locks after 21,505
-  symbols, beyond its bound of 16,384, and the 1 MBd channels with FM never
-  lock.
-- Of the long recovery cases, `hum_*`, `warm12`, `false_lock` and `dropout`
-  were not run on the design of this revision; `dropout` was run on the
-  previous one and on the model of this one, with the figures above.
-- The proof of the context store at four channels did not finish within 15
-  minutes on an earlier revision, and the proof at three channels now takes
-  about 40 minutes with nine segments, so CI proves two channels and the
-  three-channel proof runs on request.
+- The long `impulse` case ran its 1 MBd channel for 50,000 symbols, so its
+  10 dB burst at symbol 50,000 never reached the design; the case now runs
+  56,000 symbols and has not been rerun. The long `hum_*` cases and the long
+  phase-jump cases were not run on this revision.
+- The clock is met in synthesis with +64.4 ps and after layout with
+  +42.2 ps at the slow corner, short of the 100 ps margin aimed at. The
+  same paths moved by up to 150 ps between synthesis runs that changed other
+  units. At 45% utilisation the router left 281 spacing faults on M4 against
+  the power straps beside one RAM macro, so the core is sized for 40%. Hold
+  repair inserts many hold buffers, and the power grid step reported missing
+  M4 to M5 vias beside one RAM macro; neither has been analysed further, and
+  no IR-drop analysis has been run.
+- The routed netlist is not proved equal to the RTL. The flat netlist, of
+  which it is a layout, gave no answer within the budget in three runs: with
+  no reset (3,641 s, after the host ran out of memory), with the reset held
+  for one edge (2,280 s) and with unset registers chosen after reset
+  (2,400 s). `make eq-units` proves every unit in place instead, but those
+  netlists are synthesized with the other units as black boxes, so they are
+  not the flat netlist, which is optimised across unit boundaries, and the
+  proof does not carry over to the layout. A unit synthesized as its own
+  top takes the default interface widths (8-bit context segments), so unit
+  layouts from `make pnr PNR_BLOCKS=...` do not represent the design's units
+  either.
+- A failing group of the context-store proof ends without a trace, because
+  the witness conversion of the proof tool fails on a model with assertions
+  removed; the all-assertions task (`make formal FORMAL_TASKS=ch3`) gives
+  the trace.
 - Two surviving mutants are waived with their reasons in
   `dv/mutants/waivers.tsv`, and one is proved equivalent
   (`dv/mutants/equivalent.tsv`). The proofs use Yosys's equivalence passes
   directly, because the partitioned runs of eqy did not finish.
-- `make pnr`, the equivalence check of a netlist and gate-level simulation
-  have not been run.
