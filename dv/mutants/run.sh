@@ -49,25 +49,7 @@ run_mutant() {
   mkdir -p "$copy"
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
 
-  # Edits above the line move it, so a line that no longer holds the old text
-  # is looked up by its text, which must then occur exactly once in the file.
-  if ! OLD=$old awk -v target="$line" \
-       'NR == target { found = index($0, ENVIRON["OLD"]) } END { exit !found }' "$root/$file"; then
-    moved=$(OLD=$old awk 'index($0, ENVIRON["OLD"]) { print NR }' "$root/$file")
-    if [ "$(printf '%s\n' "$moved" | grep -c .)" -eq 1 ]; then
-      line=$moved
-    fi
-  fi
-
-  if ! OLD=$old NEW=$new awk -v target="$line" '
-      NR == target {
-        at = index($0, ENVIRON["OLD"])
-        if (at == 0) exit 1
-        $0 = substr($0, 1, at - 1) ENVIRON["NEW"] substr($0, at + length(ENVIRON["OLD"]))
-        applied = 1
-      }
-      { print }
-      END { exit !applied }' "$root/$file" > "$copy/$file"; then
+  if ! "$root/dv/mutants/apply.sh" "$id" "$copy/$file" 2> /dev/null; then
     echo "not-run $id (line $line of $file no longer holds the old text)"
     return
   fi

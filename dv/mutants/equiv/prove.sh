@@ -12,19 +12,11 @@ top=$2
 shift 2
 
 row=$(awk -F'\t' -v id="$id" '$1 == id' "$root/dv/mutants/mutants.tsv")
-IFS=$'\t' read -r _ _ file line _ old new _ <<< "$row"
+IFS=$'\t' read -r _ _ file _ <<< "$row"
 
 work=$root/build/mutants/equiv/$id${PROOF_SUFFIX:-}
 mkdir -p "$work"
-# A line that does not hold the old text would leave the copy unchanged and
-# prove nothing, so the run stops there.
-if ! OLD=$old NEW=$new awk -v target="$line" '
-  NR == target { at = index($0, ENVIRON["OLD"]); if (at) { $0 = substr($0, 1, at - 1) ENVIRON["NEW"] substr($0, at + length(ENVIRON["OLD"])); applied = 1 } }
-  { print }
-  END { exit !applied }' "$root/$file" > "$work/mutated.sv"; then
-  echo "prove.sh: line $line of $file does not hold the text of $id" >&2
-  exit 1
-fi
+"$root/dv/mutants/apply.sh" "$id" "$work/mutated.sv"
 
 gold=()
 gate=()
