@@ -356,7 +356,8 @@ sample banks   4 x 128 x 24             flops, one-read one-write
 TIM line       16 x ``LineW``           ``fakeram7_64x256``, 3 macros for
                                         736 bits
 EQ             16 x ``EqW``             ``fakeram7_64x256`` when over 4,096
-EQ line        16 x ``EqLineW``         ``fakeram7_64x256`` when over 4,096
+EQ line        16 x ``EqLineW``         ``fakeram7_64x256``, 4 macros for
+                                        992 bits
 CAR            16 x ``CarW``            ``fakeram7_64x256`` when over 4,096
 COEF           32 x ``CoefRowW``        ``fakeram7_64x256``, 8 macros for
                                         1,920 bits

@@ -197,7 +197,8 @@ symbol in flight or a running channel. The words are listed below.
 ======  ============  ===========================================  ============
 Offset  Name          Fields                                       Reset
 ======  ============  ===========================================  ============
-0x00    MODE          2:0 QAM, 5:4 MF_BANK, 11:8 MAIN_TAP          0x00000404
+0x00    MODE          2:0 QAM, 5:4 MF_BANK, 11:8 MAIN_TAP,         0x16200404
+                      23:16 DFE_LIMIT, 28:24 DFE_CMA_SHIFT
 0x04    TIM_STEP      31:0 Fs/(2 Rs), unsigned, 2^24 per sample    0x02000000
 0x08    RATE_RATIO    15:0 Rs/Fs, unsigned, 2^16 = 1               0x00004000
 0x0C    TIM_GAIN      4:0 KP_SHIFT, 12:8 KI_SHIFT,                 0x120A1008

@@ -49,6 +49,8 @@
 #define TQM_MODE_QAM(x)         (((uint32_t)(x) & 0x7u) << 0)
 #define TQM_MODE_MF_BANK(x)     (((uint32_t)(x) & 0x3u) << 4)
 #define TQM_MODE_MAIN_TAP(x)    (((uint32_t)(x) & 0xFu) << 8)
+#define TQM_MODE_DFE_LIMIT(x)   (((uint32_t)(x) & 0xFFu) << 16)
+#define TQM_MODE_DFE_CMA_SHIFT(x) (((uint32_t)(x) & 0x1Fu) << 24)
 #define TQM_QAM16               0u
 #define TQM_QAM32               1u
 #define TQM_QAM64               2u

@@ -4,17 +4,17 @@ Carrier Recovery
 The carrier offset is removed in two places. The coarse mixer rotates every
 input sample on the read side of the sample buffer, by a phase that it derives
 from the channel's read base, so a channel's mixed samples never depend on the
-scheduling of other channels. The fine derotator rotates the FFE output of
-every symbol by the phase of a per-channel DCO, which a phase-locked loop of
+scheduling of other channels. The fine derotator rotates the equalizer output
+of every symbol by the phase of a per-channel DCO, which a phase-locked loop of
 second or third order steers. The loop integrator is slowly moved into the
-coarse frequency (the offload), so that the FFE sees a carrier that is nearly
-at rest.
+coarse frequency (the offload), so that the equalizer sees a carrier that is
+nearly at rest.
 
-Both rotations, and the rotation of the slicer error back into the FFE domain,
-use the same sine and cosine table. Phases are unsigned 24-bit words in cycles
-(one turn is 2^24). The fine frequency (the loop integrator) is a signed 32-bit
-word in cycles per symbol at 2^-32. The coarse frequency is kept in the context
-as a signed 32-bit word in cycles per input sample at 2^-32, and the mixer
+Both rotations, and the rotation of the slicer error back into the equalizer
+domain, use the same sine and cosine table. Phases are unsigned 24-bit words
+in cycles (one turn is 2^24). The fine frequency (the loop integrator) is a
+signed 32-bit word in cycles per symbol at 2^-32. The coarse frequency is kept
+in the context as a signed 32-bit word in cycles per input sample at 2^-32, and the mixer
 receives it rounded to 24 bits at 2^-24, so that small offloads are never lost.
 
 Interfaces
@@ -36,11 +36,11 @@ Link                   Module   Cycle       Content
 ``mode``               loop     any         restart pulses of the context unit, input
 ``seg`` read           loop     TCarRd+1    CAR segment of the channel, input
 ``gate``               loop     TGate       freeze of the slot, input
-``eqout``              loop     TEqOut      FFE output z and DFE output d, input
+``eqout``              loop     TEqOut      equalizer output z', input
 ``y``                  loop     TY          equalized sample, output
 ``slc``                loop     TSlc        decision a and error e, input
 ``met``                loop     TMet        carrier metrics, output
-``err``                loop     TErr        FFE and DFE errors, output
+``err``                loop     TErr        error e' in the equalizer domain, output
 ``seg`` write          loop     TCarWr      CAR segment of the channel, output
 =====================  =======  ==========  ===============================================
 
@@ -196,15 +196,15 @@ integrator, because asr rounds towards minus infinity.
 Fine Derotator
 ~~~~~~~~~~~~~~
 
-The FFE output z and the DFE output d arrive at TEqOut. With
-(C, S) = cs(phi0), the equalized sample is
+The equalizer output z' arrives at TEqOut. With (C, S) = cs(phi0), the
+equalized sample is
 
-  y.i = sat(rnd(z.i C + z.q S, 14) + d.i, 16)
+  y.i = rsat(z'.i C + z'.q S, 14, 16)
 
-  y.q = sat(rnd(z.q C - z.i S, 14) + d.q, 16)
+  y.q = rsat(z'.q C - z'.i S, 14, 16)
 
-that is y = sat(rnd(cmul(z, exp(-j 2 pi phi0))) + d), and it goes to the
-slicer at TY.
+that is y = rsat(cmul(z', exp(-j 2 pi phi0))), and it goes to the slicer at
+TY.
 
 Phase Detector
 ~~~~~~~~~~~~~~
@@ -318,14 +318,13 @@ averages (DCO Slope).
 Error Rotation
 ~~~~~~~~~~~~~~
 
-The slicer error e (``slc.res.err``) is rotated back into the FFE domain with
-the same (C, S) that derotated the symbol, and both errors are sent at TErr:
+The slicer error e (``slc.res.err``) is rotated back into the equalizer
+domain with the same (C, S) that derotated the symbol, and the result e' is
+sent at TErr:
 
   err.ffe.i = rsat(e.i C - e.q S, 14, 16)
 
   err.ffe.q = rsat(e.i S + e.q C, 14, 16)
-
-  err.dfe = e
 
 The derotation and the error rotation are the same block (``tqm_car_rot``),
 instantiated once for each direction. It forms the four products from the

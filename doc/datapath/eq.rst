@@ -2,9 +2,13 @@ Equalizer
 ---------
 
 The equalizer holds a 16-tap fractionally spaced FFE at T/2 and a 24-tap DFE
-at T on past decisions. Both adapt by stochastic gradient, with the CMA error
-during blind acquisition and the slicer error in decision-directed mode. All
-channels share one set of 24 complex multiply-accumulate lanes. A slot first
+at T, both ahead of the carrier derotator. The DFE runs on a line of past
+outputs. During blind acquisition each entry is the equalizer output limited
+to the constellation, and in decision-directed mode it is the decided point
+rotated back into the equalizer domain. Both filters adapt by stochastic
+gradient on one error, the CMA error during blind acquisition and the slicer
+error in decision-directed mode. All channels share one set of 24 complex
+multiply-accumulate lanes. A slot first
 applies the update learned from the previous symbol of its channel, then
 filters the new samples with the updated coefficients. The errors of the
 current symbol arrive late in the slot and are stored in the context, to be
@@ -20,14 +24,13 @@ component of the width given.
 Word                Bits     Meaning
 ==================  =======  =================================================
 x                   16       FFE input sample, datapath scale
-a                   5        decision, odd integer
+f                   10       DFE line entry, one LSB is 32 datapath LSB
 c                   24       stored FFE coefficient, 1.0 is 2^20
 b                   24       stored DFE coefficient, 1.0 is 2^20
 asr(c, 8)           16       filter coefficient, 1.0 is 2^12
-z                   16       FFE output, datapath scale
-d                   16       DFE output, datapath scale
-e                   16       FFE error (LMS or CMA)
-e_d                 16       DFE error
+z'                  16       equalizer output, datapath scale
+e'                  16       slicer error in the equalizer domain
+e                   16       stored error (LMS or CMA)
 m                   16       CMA modulus deviation
 ==================  =======  =================================================
 
@@ -42,18 +45,19 @@ The state that the previous symbol left for the current one is split over
 two segments by the cycle in which it is known. The EQ line segment holds the
 lines, which are complete once the new samples are in, and the EQ segment
 holds the fields that wait for the decision and the errors. Their fields are
-listed below from the most significant bit down.
+listed below from the most significant bit down, and a complex field has Q
+above I.
 
-The EQ line segment is ``EqLineW`` = 752 bits wide.
+The EQ line segment is ``EqLineW`` = 992 bits wide.
 
 =============  =====  ========================================================
 Field          Bits   Content
 =============  =====  ========================================================
-dline          240    24 decisions a(n-2) to a(n-25), newest in entry 0
+dline          480    24 DFE line entries f(n-2) to f(n-25), newest in entry 0
 xline          512    16 samples of the previous FFE line, newest in entry 0
 =============  =====  ========================================================
 
-The EQ segment is ``EqCtxW`` = 127 bits wide.
+The EQ segment is ``EqCtxW`` = 105 bits wide.
 
 =============  =====  ========================================================
 Field          Bits   Content
@@ -61,13 +65,12 @@ Field          Bits   Content
 energy_last    16     last complete tap energy, unsigned
 energy_part    16     FFE part of the tap energy from the last even symbol
 cost           16     short CMA cost, unsigned
-err_dfe        32     DFE error e_d of the previous symbol
-err_ffe        32     FFE error e of the previous symbol
+err_ffe        32     stored error e of the previous symbol
 upd_fine       1      previous symbol had the fine step
 upd_dfe        1      DFE was on in the previous symbol
 upd_en         1      previous symbol was not frozen
 upd_mode       2      equalizer mode of the previous symbol
-dec_new        10     decision a(n-1) of the previous symbol
+dfe_new        20     DFE line entry f(n-1) of the previous symbol
 =============  =====  ========================================================
 
 The COEF segment holds one row of coefficients, ``CoefRowW`` = 1920 bits,
@@ -97,8 +100,8 @@ Value               Reset value
 c(i)                2^20 + j0 for i = ``cfg.mode.main_tap``, and 0 otherwise
 b(j)                0
 xline, dline        0
-dec_new             0
-err_ffe, err_dfe    0
+dfe_new             0
+err_ffe             0
 upd_en              0 (no pending update)
 upd_mode, upd_dfe   0
 upd_fine            0
@@ -126,13 +129,21 @@ of the slot, c(n-1) and b(n-1). The FFE update is enabled when
 
 and the DFE update when
 
-    apply_dfe = upd_en and upd_mode = EQ_LMS and upd_dfe
+    apply_dfe = upd_en and (upd_mode = EQ_CMA or upd_mode = EQ_LMS) and upd_dfe
 
 Both are forced low on an init or restore slot. The mode code 3 behaves as
-EQ_HOLD. The FFE step shift s is ``cfg.adapt.mu_ffe_shift`` of slot n when
-``upd_mode`` is EQ_LMS and ``cfg.adapt.mu_cma_shift`` when it is EQ_CMA. The
-DFE step shift s_d is ``cfg.adapt.mu_dfe_shift``. When ``upd_fine`` is set,
-1 is added to s and s_d, and the sums are limited at 31.
+EQ_HOLD. The step shifts are taken from the configuration of slot n as the
+following table gives.
+
+==========  =============================  ==================================
+upd_mode    FFE step shift s               DFE step shift s_d
+==========  =============================  ==================================
+EQ_LMS      ``cfg.adapt.mu_ffe_shift``     ``cfg.adapt.mu_dfe_shift`` + 4
+EQ_CMA      ``cfg.adapt.mu_cma_shift``     ``cfg.mode.dfe_cma_shift``
+==========  =============================  ==================================
+
+When ``upd_fine`` is set, 1 is added to s and s_d, and the sums are limited
+at 31.
 
 For every FFE tap i from 0 to 15, with x(i) = xline(i) and e = err_ffe:
 
@@ -142,28 +153,40 @@ For every FFE tap i from 0 to 15, with x(i) = xline(i) and e = err_ffe:
 
     c(n, i) = c(n-1, i)                              otherwise
 
-For every DFE tap j from 0 to 23, with a(j) = dline(j) and e_d = err_dfe:
+For every DFE tap j from 0 to 23, with the line entries of the previous
+symbol a(j) = dline(j) and the same error e = err_ffe:
 
-    g_d(j) = cmul(e_d, conj(a(j)))
+    g_d(j) = cmul(e, conj(a(j)))
 
-    b(n, j) = sat(b(n-1, j) - rnd(g_d(j), s_d), 24)   when apply_dfe
+    b'(j) = sat(b(n-1, j) - rnd(g_d(j), s_d), 24)
 
-    b(n, j) = b(n-1, j)                              otherwise
+    b(n, j) = min(max(b'(j), -L), L)    when apply_dfe and upd_mode = EQ_CMA
 
-Rounding and saturation act on each component apart, and the difference is
-taken exactly before ``sat``, so a coefficient never wraps. In units of the
-grid, the step sizes are mu = 2^-(s+2) for LMS, mu = 2^-(s+9) for CMA (with
-the CMA error scale below) and mu_d = 2^-(s_d+11) for the DFE.
+    b(n, j) = b'(j)                     when apply_dfe and upd_mode = EQ_LMS
+
+    b(n, j) = b(n-1, j)                 otherwise
+
+with the tap limit L = ``cfg.mode.dfe_limit`` 2^12. ``dfe_limit`` is
+unsigned, so 256 would be a limit of 1.0, and 0 holds the DFE at zero in
+blind acquisition.
+
+Rounding, saturation and the limit act on each component apart, and the
+difference is taken exactly before ``sat``, so a coefficient never wraps.
+In units of the grid, the step sizes are mu = 2^-(s+2) for LMS and
+mu = 2^-(s+9) for CMA (with the CMA error scale below). The DFE step is
+mu_d = 2^-(s_d+7) for LMS, which is 2^-(``mu_dfe_shift`` + 11), and
+mu_d = 2^-(s_d+14) for CMA.
 
 Lines
 ~~~~~
 
-After the update the new samples and the newest decision enter the lines. The
-pair of slot n from the AGC holds ``mid`` (earlier) and ``on`` (later).
+After the update the new samples and the newest DFE line entry enter the
+lines. The pair of slot n from the AGC holds ``mid`` (earlier) and ``on``
+(later).
 
     x(n) = [on, mid, xline(0), xline(1), ..., xline(13)]
 
-    a-line(n) = [dec_new, dline(0), dline(1), ..., dline(22)]
+    a-line(n) = [dfe_new, dline(0), dline(1), ..., dline(22)]
 
 Entry 0 is the newest in both lines. The lines are shifted on every slot,
 whatever the mode.
@@ -171,28 +194,68 @@ whatever the mode.
 Filter
 ~~~~~~
 
-The FFE and DFE outputs of slot n are:
+The FFE and DFE sums of slot n are formed exactly and added before one
+rounding:
 
-    z = rsat(sum over i of cmul(asr(c(n, i), 8), x(n, i)), 12, 16)
+    S_f = sum over i of cmul(asr(c(n, i), 8), x(n, i))
 
-    d = rsat(sum over j of cmul(asr(b(n, j), 8), a-line(n, j)), 3, 16)
+    S_d = sum over j of cmul(asr(b(n, j), 8), a-line(n, j))
 
-The sums are exact (38 bits for z). A filter coefficient of 1.0 passes a
-sample unchanged, and a DFE coefficient of 1.0 on decision a gives 512 a.
-When ``slot.mode.dfe_on`` of slot n is low, d is replaced by 0. The carrier
-unit forms y = derotate(z) + d.
+    z' = rsat(S_f + 32 S_d, 12, 16)
+
+Each component is rounded and saturated apart, and S_f + 32 S_d fits in 38
+bits. When ``slot.mode.dfe_on`` of slot n is low, S_d is taken as 0. A filter
+coefficient of 1.0 passes a sample unchanged, and a DFE coefficient of 1.0 on
+line entry f gives 32 f. The DFE output is added, so its taps converge to
+minus the echo. The carrier unit derotates z' to form y.
+
+DFE Line Entry
+~~~~~~~~~~~~~~
+
+Slot n forms the entry f(n) that slot n+1 shifts into the DFE line, from z'
+of slot n and the error ``err.ffe`` = e' that the carrier unit returns for
+it. The rule depends on ``slot.mode.eq_mode`` of slot n and acts on each
+component apart, as the following table gives.
+
+==================  ==========================================================
+eq_mode             f(n)
+==================  ==========================================================
+EQ_LMS              sat(rnd(z' - e', 5), 10), the difference exact
+every other code    min(max(sat(rnd(z', 5), 10), -K_q), K_q)
+==================  ==========================================================
+
+In decision-directed mode z' - e' is the decided point rotated back into the
+equalizer domain. In every other mode the output is limited to K_q, the
+largest point radius of the constellation in line units (16 max \|a\|,
+rounded), so that an unconverged output cannot drive the recursion beyond
+the constellation. The following table gives K_q by ``cfg.mode.qam``. Codes
+5 to 7 use the value of code 4.
+
+=========  ====  =====
+Code       M     K_q
+=========  ====  =====
+0          16    68
+1          32    93
+2          64    158
+3          128   209
+4          256   339
+=========  ====  =====
+
+A runaway recursion is therefore bounded by K_q in the line and by the
+saturation of z'. It shows as a high CMA cost and tap energy, which the
+divergence rule of the sequencer turns into a cold restart.
 
 CMA Error and Cost
 ~~~~~~~~~~~~~~~~~~
 
-The CMA error is formed from z in every slot, whatever the mode. R2 is the
+The CMA error is formed from z' in every slot, whatever the mode. R2 is the
 R2 x 2^18 column of the Constellations table for ``cfg.mode.qam``.
 
-    m = rsat(mag2(z) - R2, 12, 16)
+    m = rsat(mag2(z') - R2, 12, 16)
 
-    e_cma = rsat(z.i m, 13, 16) + j rsat(z.q m, 13, 16)
+    e_cma = rsat(z'.i m, 13, 16) + j rsat(z'.q m, 13, 16)
 
-With z and R2 in grid units, e_cma is 4 z (\|z\|^2 - R2) in LSB, so a
+With z' and R2 in grid units, e_cma is 4 z' (\|z'\|^2 - R2) in LSB, so a
 corner point of 256-QAM still fits. The short CMA cost averages \|m\| over
 about 16 symbols:
 
@@ -205,21 +268,22 @@ cost(n) = cost(n-1).
 Stored Errors
 ~~~~~~~~~~~~~
 
-Slot n stores the fields below for slot n+1. ``err.ffe`` and ``err.dfe`` are
-the errors delivered by the carrier unit in this slot.
+Slot n stores the fields below for slot n+1. ``err.ffe`` is the error e'
+delivered by the carrier unit in this slot, and the mode is
+``slot.mode.eq_mode`` of slot n.
 
 ==============  =====================  =================  ===================
 Field           EQ_LMS                 EQ_CMA             EQ_HOLD or code 3
 ==============  =====================  =================  ===================
 err_ffe         ``err.ffe``            e_cma              0
-err_dfe         ``err.dfe``            0                  0
 ==============  =====================  =================  ===================
 
-The mode is ``slot.mode.eq_mode`` of slot n. In addition ``upd_mode`` =
-``slot.mode.eq_mode``, ``upd_dfe`` = ``slot.mode.dfe_on``, ``upd_fine`` =
-``slot.mode.fine`` and ``upd_en`` = not ``gate.freeze`` of slot n, so nothing
-learned from a frozen symbol is ever applied. ``dec_new`` = ``slc.res.dec`` of slot n, and xline and dline take the
-whole lines x(n) and a-line(n) as used by the filter of slot n.
+In addition ``upd_mode`` = ``slot.mode.eq_mode``, ``upd_dfe`` =
+``slot.mode.dfe_on``, ``upd_fine`` = ``slot.mode.fine`` and ``upd_en`` = not
+``gate.freeze`` of slot n, so nothing learned from a frozen symbol is ever
+applied. ``dfe_new`` = f(n) of the DFE Line Entry section, and xline and
+dline take the whole lines x(n) and a-line(n) as used by the filter of
+slot n.
 
 Metrics
 ~~~~~~~
@@ -242,7 +306,7 @@ Metric          Value
 ==============  ==============================================================
 cma_cost        cost(n)
 tap_energy      energy_last of slot n
-coef_sat        1 when any component of any c(n, i) or b(n, j) was clamped
+coef_sat        1 when ``sat`` clamped any component of any c(n, i) or b(n, j)
 ==============  ==============================================================
 
 Step-Size Presets
@@ -262,6 +326,20 @@ M          mu_cma_shift    mu_ffe_shift    mu_dfe_shift
 256        16              14              6
 =========  ==============  ==============  ==============
 
+The DFE of blind acquisition takes its limit and step from ``cfg.mode``. The
+presets of the following table are those of the reset MODE word at every
+constellation and symbol rate.
+
+=========  ==============  ===============
+M          dfe_limit       dfe_cma_shift
+=========  ==============  ===============
+16         32 (0.125)      22
+32         32 (0.125)      22
+64         32 (0.125)      22
+128        32 (0.125)      22
+256        32 (0.125)      22
+=========  ==============  ===============
+
 Lane Schedule
 ~~~~~~~~~~~~~
 
@@ -280,7 +358,7 @@ data in cycle 24, because the registered copies arrive a cycle later.
 =====  =====  ======  =====================================================
 Cycle  Phase  Lanes   Operation
 =====  =====  ======  =====================================================
-24     0      0-23    DFE update products, e_d conj(a(j))
+24     0      0-23    DFE update products, e conj(a(j))
 25     1      0-15    FFE update products, e conj(x(i))
 25     1      16-23   tap energy, 16 coefficients
 27     3      16-19   tap energy, DFE taps 16 to 23 on odd seq
@@ -314,21 +392,21 @@ gate                24     ``gate.freeze`` of the slot
 scaled pair         29     ``mid`` and ``on``
 EQ line write       31     x(n) and a-line(n)
 COEF write          32     c(n) and b(n)
-eqout               39     z and d
+eqout               39     z'
 slc                 45     decision of the slot
 metrics             48     cma_cost, tap_energy, coef_sat
-err                 49     ``err.ffe`` and ``err.dfe``
+err                 49     ``err.ffe``
 EQ write            51     the other fields of the Stored Errors section
 ==================  =====  ====================================================
 
 Each field is held only from its read to its last use or its write. The
 lines are held in two slot-rate registers, loaded at the end of cycles 23 and
 27, and the EQ line segment is written from the second one and the registered
-pair. The oldest decision is dropped after the DFE update products take it
+pair. The oldest line entry is dropped after the DFE update products take it
 from the read data, and the two oldest samples after the FFE update
 products. The errors and mode bits read from the EQ segment are used up by
 cycle 27, so only cost, energy_part and energy_last travel on to the EQ
-write, joined by the new decision, the CMA error and the cost of the slot.
+write, joined by the DFE line entry, the CMA error and the cost of the slot.
 The EQ write data is not registered in the unit, because the store holds
 each write to its flop array in a register before the row is written.
 
@@ -349,7 +427,7 @@ Port              Type                  Use
 ``scaled``        ``tqm_pair_if.dst``   AGC output pair
 ``gate``          ``tqm_gate_if.dst``   freeze of the slot
 ``slc``           ``tqm_slc_if.dst``    decision of the slot
-``err``           ``tqm_err_if.dst``    FFE-domain and DFE errors
-``eqout``         ``tqm_eqout_if.src``  z and d
+``err``           ``tqm_err_if.dst``    slicer error in the equalizer domain
+``eqout``         ``tqm_eqout_if.src``  equalizer output z'
 ``met``           ``tqm_met_if.eq``     metrics
 ================  ====================  =====================================

@@ -558,10 +558,10 @@ which lifts the CMA output at 256-QAM above the hand-over level of
 256-QAM CI case did not lock within its 8,000 symbols, against 2 with the
 step change at t = 2048.
 
-TRACK runs LMS from its first symbol, and the DFE joins at t = 2000
-(``dfe_on`` = (t >= 2000)). At t = 3000 the FFE and DFE step shifts grow
-by 1, half of the preset step, and they keep that value in LOCKED and
-WARM. With an increase of 2, a quarter of the step, the MER of 256-QAM at
+TRACK runs LMS on the FFE and the DFE from its first symbol, and the DFE
+keeps the taps that it learned blind in ACQUIRE. At t = 3000 the FFE and DFE
+step shifts grow by 1, half of the preset step, and they keep that value in
+LOCKED and WARM. With an increase of 2, a quarter of the step, the MER of 256-QAM at
 7 MBd and 31.4 dB Es/N0 was about 0.3 dB lower over symbols 5,000 to 10,000
 of a channel that locked near symbol 3,000. The sequencer signals the smaller step with the ``fine`` bit of the
 mode, which covers the CMA step of ACQUIRE as well. The equalizer applies
@@ -681,7 +681,11 @@ converged equalizer has a tap energy between 0.8 and 1.5 (3,300 to 6,100)
 for the echoes of the cable channel, and a CMA cost below 6,000 at every
 constellation. A blind start with the main tap at 1.0 gives a cost near 0.8
 Es 64, at most 8,700 for 256-QAM. A diverging FFE saturates m, which drives
-the cost towards 32,768 within about 50 symbols.
+the cost towards 32,768 within about 50 symbols. A DFE recursion that runs
+away in ACQUIRE is held by the limit K_q of its line entries and by the
+saturation of the equalizer output, so it cannot wrap. It leaves the output
+near full scale and the taps at ``dfe_limit``, and the CMA cost and the tap
+energy then meet the test above, which sends the channel to COLD.
 
 Loss of Lock Timing
 ^^^^^^^^^^^^^^^^^^^

@@ -21,18 +21,18 @@ count written back with it.
 State    Equalizer                 DFE                  Carrier                   Fine step
 =======  ========================  ===================  ========================  ===================
 OFF      EQ_HOLD                   off                  CAR_HOLD                  off
-ACQUIRE  EQ_CMA                    off                  CAR_FD                    ``timer`` >= 2048
-TRACK    EQ_LMS                    ``timer`` >= 2000    CAR_DD                    ``timer`` >= 3000
+ACQUIRE  EQ_CMA                    on                   CAR_FD                    ``timer`` >= 2048
+TRACK    EQ_LMS                    on                   CAR_DD                    ``timer`` >= 3000
 LOCKED   EQ_LMS                    on                   CAR_DD                    on
 WARM     EQ_HOLD, EQ_LMS from      on                   CAR_FD, CAR_DD from       on
          ``timer`` = 512                                ``timer`` = 512
 COLD     EQ_HOLD                   off                  CAR_HOLD                  off
 =======  ========================  ===================  ========================  ===================
 
-The DFE joins TRACK late because a DFE that adapts from the first LMS
-symbol feeds decision errors back at 256-QAM. With the fine step the
-equalizer adds 1 to every step shift (CMA, FFE and DFE), which halves the
-preset step.
+The DFE runs in every active state. In ACQUIRE it adapts on the CMA error
+from a line of limited equalizer outputs, with its taps held within
+``dfe_limit``. With the fine step the equalizer adds 1 to every step shift
+(CMA, FFE and DFE), which halves the preset step.
 
 Context
 ~~~~~~~
@@ -117,8 +117,8 @@ a false decision-directed equilibrium at the MER of an output without phase
 structure, 10 log10(1.5 Es), which lies within 3 dB of the lock MER for
 every constellation. Without a further exit it stays there until the
 timeout. A window of 1,024 symbols that ends in TRACK below the lock MER
-therefore sends the channel back to ACQUIRE once t >= 3072, the first
-window that starts after the DFE has joined. The exit keeps the equalizer,
+therefore sends the channel back to ACQUIRE once t >= 3072, with a window
+that starts after the first 2,048 symbols of LMS. The exit keeps the equalizer,
 the carrier context and the sweep position.
 
 At 256-QAM the limit is t >= 4096, the first window that starts after the
