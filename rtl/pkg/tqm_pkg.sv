@@ -89,11 +89,11 @@ package tqm_pkg;
   localparam int unsigned TMf        = 26;  // matched filter outputs to AGC
   localparam int unsigned TAgcOut    = 29;  // scaled samples to TIM and EQ
   localparam int unsigned TNeed      = 38;  // samples consumed, next need
-  localparam int unsigned TEqOut     = 39;  // FFE and DFE outputs to CAR
+  localparam int unsigned TEqOut     = 39;  // equalizer output to CAR
   localparam int unsigned TY         = 43;  // equalized sample to SLC
   localparam int unsigned TSlc       = 45;  // decision, error, soft output
   localparam int unsigned TMet       = 48;  // window metrics to SUP
-  localparam int unsigned TErr       = 49;  // FFE and DFE errors to EQ
+  localparam int unsigned TErr       = 49;  // FFE-domain error to EQ
   localparam int unsigned TOut       = 52;  // output beat to the queues
   localparam int unsigned TCoarse    = 52;  // coarse frequency to the mixer
   // verilog_format: on
@@ -134,7 +134,9 @@ package tqm_pkg;
   // Per-channel configuration, active copy
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [3:0] main_tap;  // FFE cold-start main tap
+    logic [4:0] dfe_cma_shift;  // DFE step shift in CMA
+    logic [7:0] dfe_limit;      // DFE tap limit in CMA, 2^-8 per LSB
+    logic [3:0] main_tap;       // FFE cold-start main tap
     logic [1:0] mf_bank;
     qam_e       qam;
   } cfg_mode_t;

@@ -37,7 +37,7 @@ package tqm_reg_pkg;
   // Reset configuration of a channel
   // ---------------------------------------------------------------------------
   // verilog_format: off
-  localparam logic [31:0] RstMode       = 32'h0000_0404;
+  localparam logic [31:0] RstMode       = 32'h1620_0404;
   localparam logic [31:0] RstTimStep    = 32'h0200_0000;
   localparam logic [31:0] RstRateRatio  = 32'h0000_4000;
   localparam logic [31:0] RstTimGain    = 32'h120A_1008;
@@ -58,7 +58,19 @@ package tqm_reg_pkg;
     logic [31:0] data;
     data = '0;
     case (word)
-      4'd0: data = {20'd0, cfg.mode.main_tap, 2'd0, cfg.mode.mf_bank, 1'b0, cfg.mode.qam};
+      4'd0: begin
+        data = {
+          3'd0,
+          cfg.mode.dfe_cma_shift,
+          cfg.mode.dfe_limit,
+          4'd0,
+          cfg.mode.main_tap,
+          2'd0,
+          cfg.mode.mf_bank,
+          1'b0,
+          cfg.mode.qam
+        };
+      end
       4'd1: data = cfg.tim_step;
       4'd2: data = {16'd0, cfg.rate_ratio};
       4'd3: begin
@@ -112,9 +124,11 @@ package tqm_reg_pkg;
     next = cfg;
     case (word)
       4'd0: begin
-        next.mode.qam      = qam_e'(data[2:0]);
-        next.mode.mf_bank  = data[5:4];
-        next.mode.main_tap = data[11:8];
+        next.mode.qam           = qam_e'(data[2:0]);
+        next.mode.mf_bank       = data[5:4];
+        next.mode.main_tap      = data[11:8];
+        next.mode.dfe_limit     = data[23:16];
+        next.mode.dfe_cma_shift = data[28:24];
       end
       4'd1:    next.tim_step = data;
       4'd2:    next.rate_ratio = data[15:0];
