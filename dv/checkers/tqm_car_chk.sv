@@ -19,7 +19,6 @@ module tqm_car_chk
     input cplx_t                      y_data,
     input logic                       err_valid,
     input cplx_t                      err_ffe,
-    input cplx_t                      err_dfe,
     input logic                       wr_valid,
     input logic       [  CarCtxW-1:0] wr_data,
     input sup_state_e                 wr_state,
@@ -103,7 +102,7 @@ module tqm_car_chk
   a_y_known :
   assert property (y_valid |-> !$isunknown(y_data));
   a_err_known :
-  assert property (err_valid |-> !$isunknown({err_ffe, err_dfe}));
+  assert property (err_valid |-> !$isunknown(err_ffe));
   a_wr_known :
   assert property (wr_valid |-> !$isunknown(wr_data));
   a_coarse_known :
@@ -135,7 +134,6 @@ bind tqm_car tqm_car_chk u_car_chk (
     .y_data      (y.data),
     .err_valid   (err.valid),
     .err_ffe     (err.ffe),
-    .err_dfe     (err.dfe),
     .wr_valid    (seg.wr_valid),
     .wr_data     (seg.wr_data),
     .wr_state    (stage_q[SWr].state),

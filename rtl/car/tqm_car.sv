@@ -480,15 +480,13 @@ module tqm_car
       .phi_valid   (at_cycle(TPhi, phase_q)),
       .phi         (stage_q[SPhi].ctx.phi),
       .eq_valid    (eqout.valid),
-      .ffe         (eqout.ffe),
-      .dfe         (eqout.dfe),
+      .z           (eqout.ffe),
       .err_valid   (slc.valid),
       .err         (slc.res.err),
       .y_q         (y_data),
       .y_i_digits_q(y_i_digits),
       .y_q_digits_q(y_q_digits),
-      .err_ffe_q   (err.ffe),
-      .err_dfe_q   (err.dfe)
+      .err_ffe_q   (err.ffe)
   );
 
   assign y.valid   = stage_q[SY].valid && at_cycle(TY, phase_q);

@@ -13,15 +13,13 @@ module tqm_car_derot
     input  logic                       phi_valid,
     input  logic  [PhaseAccW-1:0]      phi,
     input  logic                       eq_valid,
-    input  cplx_t                      ffe,
-    input  cplx_t                      dfe,
+    input  cplx_t                      z,
     input  logic                       err_valid,
     input  cplx_t                      err,
     output cplx_t                      y_q,
     output logic  [  YDigits-1:0][2:0] y_i_digits_q,
     output logic  [  YDigits-1:0][2:0] y_q_digits_q,
-    output cplx_t                      err_ffe_q,
-    output cplx_t                      err_dfe_q
+    output cplx_t                      err_ffe_q
 );
 
   localparam int unsigned ProdW = DataW + TrigW;
@@ -108,10 +106,8 @@ module tqm_car_derot
   end
 
   // ---------------------------------------------------------------------------
-  // Derotation, y = sat(rnd(z exp(-j 2 pi phi)) + d)
+  // Derotation, y = sat(rnd(z' exp(-j 2 pi phi)))
   // ---------------------------------------------------------------------------
-  cplx_t                          dfe1_q;
-  cplx_t                          dfe2_q;
   logic signed [   SumW-1:0]      zsum_i_q;
   logic signed [   SumW-1:0]      zsum_q_q;
   logic signed [     YW-1:0]      ysum_i_q;
@@ -125,7 +121,7 @@ module tqm_car_derot
   ) u_derotate (
       .clk       (clk),
       .valid     (1'b1),
-      .x         (ffe),
+      .x         (z),
       .cos_digits(cos_digits_q),
       .sin_digits(sin_digits_q),
       .sum_i_q   (zsum_i_q),
@@ -153,12 +149,10 @@ module tqm_car_derot
       .digits(y_q_digits)
   );
 
+  // The rounded sums are registered on their own, so that y stays at TY
   always_ff @(posedge clk) begin
-    dfe1_q       <= dfe;
-    dfe2_q       <= dfe1_q;
-
-    ysum_i_q     <= YW'(zsum_i_q >>> TrigShift) + YW'(dfe2_q.i);
-    ysum_q_q     <= YW'(zsum_q_q >>> TrigShift) + YW'(dfe2_q.q);
+    ysum_i_q     <= YW'(zsum_i_q >>> TrigShift);
+    ysum_q_q     <= YW'(zsum_q_q >>> TrigShift);
 
     y_q          <= y_next;
     y_i_digits_q <= y_i_digits;
@@ -171,9 +165,6 @@ module tqm_car_derot
   logic signed [SumW-1:0] esum_i_q;
   logic signed [SumW-1:0] esum_q_q;
   cplx_t                  err_ffe1_q;
-  cplx_t                  err1_q;
-  cplx_t                  err2_q;
-  cplx_t                  err3_q;
 
   tqm_car_rot #(
       .Backward(1'b1)
@@ -188,15 +179,9 @@ module tqm_car_derot
   );
 
   always_ff @(posedge clk) begin
-    err1_q       <= err;
-    err2_q       <= err1_q;
-
     err_ffe1_q.i <= sat_data(YW'(esum_i_q >>> TrigShift));
     err_ffe1_q.q <= sat_data(YW'(esum_q_q >>> TrigShift));
-    err3_q       <= err2_q;
-
     err_ffe_q    <= err_ffe1_q;
-    err_dfe_q    <= err3_q;
   end
 
 endmodule

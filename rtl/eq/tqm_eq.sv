@@ -14,7 +14,6 @@ module tqm_eq
           tqm_seg_if.unit  seg_coef,
           tqm_pair_if.dst  scaled,
           tqm_gate_if.dst  gate,
-          tqm_slc_if.dst   slc,
           tqm_err_if.dst   err,
           tqm_eqout_if.src eqout,
           tqm_met_if.eq    met
@@ -41,7 +40,8 @@ module tqm_eq
   localparam int unsigned DescEnergy = desc_at(TCarry0 + 2 * SlotCycles);
   localparam int unsigned DescStore = desc_at(TCarry0 + 5 * SlotCycles);
   localparam int unsigned DescWr = desc_at(TEqWr);
-  localparam int unsigned DescDOut = desc_at(TDOut);
+  localparam int unsigned DescStep = desc_at(TStepDfe);
+  localparam int unsigned DescFold = desc_at(TFoldDfe);
   localparam int unsigned DescCma = desc_at(TZOut + 1);
 
   // ---------------------------------------------------------------------------
@@ -63,24 +63,34 @@ module tqm_eq
   eq_desc_t desc_in;
 
   always_comb begin
-    desc_in.seq_odd  = slot.slot.seq[0];
-    desc_in.init     = slot.slot.init;
-    desc_in.restore  = slot.slot.restore;
-    desc_in.eq_mode  = slot.slot.mode.eq_mode;
-    desc_in.dfe_on   = slot.slot.mode.dfe_on;
-    desc_in.fine     = slot.slot.mode.fine;
-    desc_in.main_tap = slot.slot.cfg.mode.main_tap;
-    desc_in.qam      = slot.slot.cfg.mode.qam;
-    desc_in.mu_ffe   = slot.slot.cfg.adapt.mu_ffe_shift;
-    desc_in.mu_cma   = slot.slot.cfg.adapt.mu_cma_shift;
-    desc_in.mu_dfe   = slot.slot.cfg.adapt.mu_dfe_shift;
+    desc_in.seq_odd    = slot.slot.seq[0];
+    desc_in.init       = slot.slot.init;
+    desc_in.restore    = slot.slot.restore;
+    desc_in.eq_mode    = slot.slot.mode.eq_mode;
+    desc_in.dfe_on     = slot.slot.mode.dfe_on;
+    desc_in.fine       = slot.slot.mode.fine;
+    desc_in.main_tap   = slot.slot.cfg.mode.main_tap;
+    desc_in.qam        = slot.slot.cfg.mode.qam;
+    desc_in.mu_ffe     = slot.slot.cfg.adapt.mu_ffe_shift;
+    desc_in.mu_cma     = slot.slot.cfg.adapt.mu_cma_shift;
+    desc_in.mu_dfe     = slot.slot.cfg.adapt.mu_dfe_shift;
+    desc_in.mu_dfe_cma = slot.slot.cfg.mode.dfe_cma_shift;
+    desc_in.dfe_limit  = slot.slot.cfg.mode.dfe_limit;
   end
 
   // The fine step adds 1 to the shift, held at the largest shift
-  function automatic logic [4:0] step_shift(input logic [4:0] shift, input logic fine);
-    logic [5:0] sum;
-    sum = {1'b0, shift} + {5'd0, fine};
-    return sum[5] ? 5'd31 : sum[4:0];
+  function automatic logic [4:0] step_shift(input logic [5:0] shift, input logic fine);
+    logic [6:0] sum;
+    sum = {1'b0, shift} + {6'd0, fine};
+    return sum[6:5] != '0 ? 5'd31 : sum[4:0];
+  endfunction
+
+  // A line entry is 16 times the decision it stands for, so the LMS shift of
+  // the DFE grows by 4 to keep the meaning of its presets.
+  function automatic logic [5:0] dfe_shift(input eq_mode_e mode, input logic [4:0] lms,
+                                           input logic [4:0] cma);
+    if (mode == EQ_LMS) return 6'(lms) + 6'(LmsDfeShift);
+    return 6'(cma);
   endfunction
 
   always_ff @(posedge clk) begin
@@ -93,11 +103,7 @@ module tqm_eq
   // ---------------------------------------------------------------------------
   // Context read
   // ---------------------------------------------------------------------------
-  // The DFE error of the lanes is taken from the read data, so its registered
-  // copy has no reader and is left to synthesis to remove.
-  /* verilator lint_off UNUSEDSIGNAL */
   eq_ctx_t         ctx_rd;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic      [4:0] shift_ffe_q;
   logic      [4:0] shift_dfe_q;
   coef_row_t       coef_rd;
@@ -115,7 +121,7 @@ module tqm_eq
   // A restore slot reads the saved row, so the pending update is dropped
   eq_ctx_t                ctx_in;
   eq_line_t               line_in;
-  dec_t     [DfeTaps-2:0] dline_rd;
+  dline_t   [DfeTaps-2:0] dline_rd;
   cplx_t    [FfeTaps-1:0] xline_rd;
 
   always_comb begin
@@ -138,9 +144,12 @@ module tqm_eq
     // The step shifts follow the fine bit of the symbol whose error is applied
     if (live[TEqRd+2]) begin
       shift_ffe_q <= step_shift(
-          (ctx_rd.upd_mode == EQ_LMS) ? desc[DescRd].mu_ffe : desc[DescRd].mu_cma, ctx_rd.upd_fine
+          6'((ctx_rd.upd_mode == EQ_LMS) ? desc[DescRd].mu_ffe : desc[DescRd].mu_cma),
+          ctx_rd.upd_fine
       );
-      shift_dfe_q <= step_shift(desc[DescRd].mu_dfe, ctx_rd.upd_fine);
+      shift_dfe_q <= step_shift(
+          dfe_shift(ctx_rd.upd_mode, desc[DescRd].mu_dfe, desc[DescRd].mu_dfe_cma), ctx_rd.upd_fine
+      );
     end
     if (live[TCoefRd+1]) begin
       coef_rd  <= coef_in;
@@ -153,23 +162,25 @@ module tqm_eq
   // ---------------------------------------------------------------------------
   logic apply_dfe;
   logic apply_ffe;
+  logic limit_dfe;
 
-  assign apply_dfe = ctx_rd.upd_en && ctx_rd.upd_mode == EQ_LMS && ctx_rd.upd_dfe;
   assign apply_ffe = ctx_rd.upd_en && (ctx_rd.upd_mode == EQ_LMS || ctx_rd.upd_mode == EQ_CMA);
+  assign apply_dfe = apply_ffe && ctx_rd.upd_dfe;
+  assign limit_dfe = apply_dfe && ctx_rd.upd_mode == EQ_CMA;
 
   // ---------------------------------------------------------------------------
   // Lines
   // ---------------------------------------------------------------------------
   // The two oldest samples leave the line once the FFE update products have
   // taken them. The line segment is written as soon as the new pair is in.
-  dec_t     [DfeTaps-1:0] dline_q;
+  dline_t   [DfeTaps-1:0] dline_q;
   cplx_t    [FfeTaps-3:0] xline_q;
   pair_t                  pair_q;
   eq_line_t               line_new;
 
   always_ff @(posedge clk) begin
     if (live[TCarry0]) begin
-      dline_q[0]           <= ctx_rd.dec_new;
+      dline_q[0]           <= ctx_rd.dfe_new;
       dline_q[DfeTaps-1:1] <= dline_rd;
       xline_q              <= xline_rd[FfeTaps-3:0];
     end
@@ -196,7 +207,7 @@ module tqm_eq
   logic      [MetW-1:0] energy;
   cplx_t                cma_err;
   logic      [MetW-1:0] cma_cost;
-  dec_t                 dec_q;
+  cplx_t                z;
   logic      [  MetW:0] energy_sum;
 
   always_comb begin
@@ -210,8 +221,6 @@ module tqm_eq
   assign energy_sum = (MetW + 1)'(carry[1].ctx.energy_part) + (MetW + 1)'(energy);
 
   always_ff @(posedge clk) begin
-    if (live[TSlc]) dec_q <= slc.res.dec;
-
     if (live[TCarry0]) carry[0] <= carry_in;
 
     if (live[TCarry0+SlotCycles]) begin
@@ -228,13 +237,19 @@ module tqm_eq
       end
     end
 
-    if (live[TCarry0+3*SlotCycles]) carry[3] <= carry[2];
+    // The blind line entry is taken as z' arrives, and z' itself travels on
+    // for the decision-directed one.
+    if (live[TCarry0+3*SlotCycles]) begin
+      carry[3]             <= carry[2];
+      carry[3].z           <= z;
+      carry[3].ctx.dfe_new <= dline_blind(z, desc[DescCma].qam);
+    end
+
     if (live[TCarry0+4*SlotCycles]) carry[4] <= carry[3];
 
     if (live[TCarry0+5*SlotCycles]) begin
       carry[5]             <= carry[4];
       carry[5].ctx.cost    <= cma_cost;
-      carry[5].ctx.dec_new <= dec_q;
       carry[5].ctx.err_ffe <= desc[DescStore].eq_mode == EQ_CMA ? cma_err : '0;
     end
   end
@@ -245,14 +260,12 @@ module tqm_eq
   // The write data is left unregistered, because the store holds every write
   // to its flop arrays in a register before the row is written.
   cplx_t   err_ffe_q;
-  cplx_t   err_dfe_q;
+  dline_t  dfe_lms_q;
   eq_ctx_t ctx_wr;
 
   always_ff @(posedge clk) begin
-    if (live[TErr]) begin
-      err_ffe_q <= err.ffe;
-      err_dfe_q <= err.dfe;
-    end
+    if (live[TErr]) err_ffe_q <= err.ffe;
+    if (live[TErr+1]) dfe_lms_q <= dline_lms(carry[5].z, err_ffe_q);
   end
 
   always_comb begin
@@ -263,7 +276,7 @@ module tqm_eq
     ctx_wr.upd_en   = !carry[5].frozen;
     if (desc[DescWr].eq_mode == EQ_LMS) begin
       ctx_wr.err_ffe = err_ffe_q;
-      ctx_wr.err_dfe = err_dfe_q;
+      ctx_wr.dfe_new = dfe_lms_q;
     end
   end
 
@@ -289,9 +302,9 @@ module tqm_eq
       .energy_hi_valid(live[TEnergyHi-1]),
       .flt_dfe_valid  (live[TFltDfe-1]),
       .flt_ffe_valid  (live[TFltFfe-1]),
-      .err_dfe        (ctx_in.err_dfe),
+      .err_rd         (ctx_in.err_ffe),
       .dline_old      (line_in.dline),
-      .err_ffe        (ctx_rd.err_ffe),
+      .err_rd_q       (ctx_rd.err_ffe),
       .xline_old      (xline_rd),
       .energy_lo_odd  (desc[DescEnergyLo].seq_odd),
       .energy_hi_odd  (desc[DescEnergyHi].seq_odd),
@@ -308,9 +321,6 @@ module tqm_eq
   // ---------------------------------------------------------------------------
   // Update, filter, tap energy and CMA
   // ---------------------------------------------------------------------------
-  cplx_t z;
-  cplx_t d;
-
   tqm_eq_update u_update (
       .clk           (clk),
       .step_dfe_valid(live[TStepDfe]),
@@ -322,6 +332,8 @@ module tqm_eq
       .grad          (lane_res),
       .apply_dfe     (apply_dfe),
       .apply_ffe     (apply_ffe),
+      .limit_dfe     (limit_dfe),
+      .dfe_limit     (desc[DescStep].dfe_limit),
       .shift_dfe     (shift_dfe_q),
       .shift_ffe     (shift_ffe_q),
       .coef_old      (coef_rd),
@@ -332,11 +344,10 @@ module tqm_eq
   tqm_eq_filter u_filter (
       .clk           (clk),
       .tree_ffe_valid(live[TTreeFfe]),
-      .d_valid       (live[TDOut]),
+      .fold_valid    (live[TFoldDfe]),
       .z_valid       (live[TZOut]),
       .prod          (lane_res),
-      .dfe_on        (desc[DescDOut].dfe_on),
-      .d             (d),
+      .dfe_on        (desc[DescFold].dfe_on),
       .z             (z)
   );
 
@@ -370,7 +381,6 @@ module tqm_eq
   // ---------------------------------------------------------------------------
   assign eqout.valid = live[TEqOut];
   assign eqout.ffe   = z;
-  assign eqout.dfe   = d;
 
   always_ff @(posedge clk) begin
     if (live[TMet-1]) begin

@@ -9,13 +9,12 @@ module tqm_eq_filter
     input logic clk,
 
     input logic tree_ffe_valid,
-    input logic d_valid,
+    input logic fold_valid,
     input logic z_valid,
 
     input lane_res_t [EqLanes-1:0] prod,
     input logic                    dfe_on,
 
-    output cplx_t d,
     output cplx_t z
 );
 
@@ -74,16 +73,29 @@ module tqm_eq_filter
   // ---------------------------------------------------------------------------
   // Sum tree, 24 to 12 to 6 to 3 to 2 to 1
   // ---------------------------------------------------------------------------
-  tree_w_t lvl1_i[12];
-  tree_w_t lvl1_q[12];
-  tree_w_t lvl2_i[ 6];
-  tree_w_t lvl2_q[ 6];
-  tree_w_t lvl3_i[ 3];
-  tree_w_t lvl3_q[ 3];
-  tree_w_t lvl4_i[ 2];
-  tree_w_t lvl4_q[ 2];
+  // The DFE products run a cycle ahead of the FFE products of their slot.
+  // The DFE sum S_d leaves the last adder as the FFE sum reaches level 4,
+  // where lanes 16 to 23 left an empty place, so 32 S_d takes that place and
+  // is added before the one rounding.
+  tree_w_t lvl1_i [12];
+  tree_w_t lvl1_q [12];
+  tree_w_t lvl2_i [ 6];
+  tree_w_t lvl2_q [ 6];
+  tree_w_t lvl3_i [ 3];
+  tree_w_t lvl3_q [ 3];
+  tree_w_t lvl4_i [ 2];
+  tree_w_t lvl4_q [ 2];
   tree_w_t sum_i;
   tree_w_t sum_q;
+  tree_w_t last_i;
+  tree_w_t last_q;
+  tree_w_t fold_i;
+  tree_w_t fold_q;
+
+  assign last_i = add_split(lvl4_i[0], lvl4_i[1]);
+  assign last_q = add_split(lvl4_q[0], lvl4_q[1]);
+  assign fold_i = dfe_on ? last_i <<< DfeFold : '0;
+  assign fold_q = dfe_on ? last_q <<< DfeFold : '0;
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < 12; k++) begin
@@ -100,24 +112,16 @@ module tqm_eq_filter
     end
     lvl4_i[0] <= add_split(lvl3_i[0], lvl3_i[1]);
     lvl4_q[0] <= add_split(lvl3_q[0], lvl3_q[1]);
-    lvl4_i[1] <= lvl3_i[2];
-    lvl4_q[1] <= lvl3_q[2];
-    sum_i     <= add_split(lvl4_i[0], lvl4_i[1]);
-    sum_q     <= add_split(lvl4_q[0], lvl4_q[1]);
+    lvl4_i[1] <= fold_valid ? fold_i : lvl3_i[2];
+    lvl4_q[1] <= fold_valid ? fold_q : lvl3_q[2];
+    sum_i     <= last_i;
+    sum_q     <= last_q;
   end
 
   // ---------------------------------------------------------------------------
   // Output rounding
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    if (d_valid) begin
-      if (dfe_on) begin
-        d.i <= round_sat(sum_i, DShift);
-        d.q <= round_sat(sum_q, DShift);
-      end else begin
-        d <= '0;
-      end
-    end
     if (z_valid) begin
       z.i <= round_sat(sum_i, ZShift);
       z.q <= round_sat(sum_q, ZShift);

@@ -16,11 +16,11 @@ module tqm_eq_lanes
     input logic flt_dfe_valid,
     input logic flt_ffe_valid,
 
-    // update operands, previous symbol
-    input cplx_t               err_dfe,
-    input dec_t  [DfeTaps-1:0] dline_old,
-    input cplx_t               err_ffe,
-    input cplx_t [FfeTaps-1:0] xline_old,
+    // update operands, previous symbol, the error as read and registered
+    input cplx_t                err_rd,
+    input dline_t [DfeTaps-1:0] dline_old,
+    input cplx_t                err_rd_q,
+    input cplx_t  [FfeTaps-1:0] xline_old,
 
     // tap energy operands, read row of each group
     input logic                                  energy_lo_odd,
@@ -30,7 +30,7 @@ module tqm_eq_lanes
 
     // filter operands
     input coef_row_t               coef_new,
-    input dec_t      [DfeTaps-1:0] dline_new,
+    input dline_t    [DfeTaps-1:0] dline_new,
     input cplx_t     [FfeTaps-1:0] xline_new,
 
     output lane_res_t [EqLanes-1:0] res
@@ -101,16 +101,16 @@ module tqm_eq_lanes
       end
     end
 
-    assign ops_a[0] = err_dfe;
-    assign ops_b[0] = dec_operand(dline_old[lane]);
-    assign ops_a[1] = err_ffe;
+    assign ops_a[0] = err_rd;
+    assign ops_b[0] = dline_operand(dline_old[lane]);
+    assign ops_a[1] = err_rd_q;
     assign ops_b[1] = xline_old[lane%FfeTaps];
     assign ops_a[2] = energy_lo_a;
     assign ops_b[2] = energy_lo_b;
     assign ops_a[3] = energy_hi_a;
     assign ops_b[3] = energy_hi_b;
     assign ops_a[4] = filt_coef(coef_new.dfe[lane]);
-    assign ops_b[4] = dec_operand(dline_new[lane]);
+    assign ops_b[4] = dline_operand(dline_new[lane]);
     assign ops_a[5] = filt_coef(coef_new.ffe[lane%FfeTaps]);
     assign ops_b[5] = xline_new[lane%FfeTaps];
 

@@ -19,11 +19,15 @@ package tqm_eq_pkg;
   localparam int unsigned EnergyBase = FfeTaps;
 
   localparam int unsigned ZShift = 12;
-  localparam int unsigned DShift = 3;
+  localparam int unsigned DfeFold = 5;  // S_d enters the output sum at 32 S_d
   localparam int unsigned CmaMShift = 12;
   localparam int unsigned CmaEShift = 13;
   localparam int unsigned CostShift = 4;
   localparam int unsigned EnergyShift = 12;
+  localparam int unsigned DLineW = 10;  // DFE line entry component, 32 LSB
+  localparam int unsigned DLineShift = 5;
+  localparam int unsigned DfeLimitShift = 12;
+  localparam int unsigned LmsDfeShift = 4;  // line units per decision unit
 
   localparam logic signed [CoefW-1:0] CoefOne = CoefW'(1 << 20);
   localparam logic signed [CoefW-1:0] CoefMax = CoefW'(2 ** (CoefW - 1) - 1);
@@ -49,8 +53,8 @@ package tqm_eq_pkg;
   localparam int unsigned TTreeDfe = TFltDfe + 2;  // 32
   localparam int unsigned TTreeFfe = TFltFfe + 2;  // 33
   localparam int unsigned TreeLevels = 5;
-  localparam int unsigned TDOut = TTreeDfe + TreeLevels;  // 37, d rounded
-  localparam int unsigned TZOut = TTreeFfe + TreeLevels;  // 38, z rounded
+  localparam int unsigned TFoldDfe = TTreeDfe + TreeLevels - 1;  // 36, S_d joins the FFE sum
+  localparam int unsigned TZOut = TTreeFfe + TreeLevels;  // 38, z' rounded
   localparam int unsigned LastLive = TEqWr;
 
   // ---------------------------------------------------------------------------
@@ -69,19 +73,26 @@ package tqm_eq_pkg;
   localparam int unsigned CoefRowW = $bits(coef_row_t);
 
   // ---------------------------------------------------------------------------
+  // DFE line entry
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic signed [DLineW-1:0] q;
+    logic signed [DLineW-1:0] i;
+  } dline_t;
+
+  // ---------------------------------------------------------------------------
   // EQ segment, written after the errors
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic [MetW-1:0] energy_last;
     logic [MetW-1:0] energy_part;
     logic [MetW-1:0] cost;
-    cplx_t           err_dfe;
     cplx_t           err_ffe;
     logic            upd_fine;
     logic            upd_dfe;
     logic            upd_en;
     eq_mode_e        upd_mode;
-    dec_t            dec_new;
+    dline_t          dfe_new;
   } eq_ctx_t;
 
   localparam int unsigned EqCtxW = $bits(eq_ctx_t);
@@ -90,8 +101,8 @@ package tqm_eq_pkg;
   // EQ line segment, written after the new samples
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    dec_t [DfeTaps-1:0]  dline;
-    cplx_t [FfeTaps-1:0] xline;
+    dline_t [DfeTaps-1:0] dline;
+    cplx_t [FfeTaps-1:0]  xline;
   } eq_line_t;
 
   localparam int unsigned EqLineW = $bits(eq_line_t);
@@ -111,11 +122,14 @@ package tqm_eq_pkg;
     logic [4:0] mu_ffe;
     logic [4:0] mu_cma;
     logic [4:0] mu_dfe;
+    logic [4:0] mu_dfe_cma;
+    logic [7:0] dfe_limit;
   } eq_desc_t;
 
-  // Write-back record with the slot's own flags
+  // Write-back record with the slot's own flags and output
   typedef struct packed {
     eq_ctx_t ctx;
+    cplx_t   z;
     logic    frozen;
     logic    coef_sat;
   } eq_carry_t;
@@ -154,12 +168,62 @@ package tqm_eq_pkg;
     return f;
   endfunction
 
-  // Decision as a datapath-width operand
-  function automatic cplx_t dec_operand(input dec_t a);
+  // DFE line entry as a datapath-width operand
+  function automatic cplx_t dline_operand(input dline_t a);
     cplx_t v;
     v.i = DataW'(a.i);
     v.q = DataW'(a.q);
     return v;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // DFE line entry of a symbol
+  // ---------------------------------------------------------------------------
+  // Largest point radius in line units, codes 5 to 7 as 256-QAM
+  function automatic logic [DLineW-1:0] dline_limit(input qam_e qam);
+    case (qam)
+      QAM16:   return DLineW'(68);
+      QAM32:   return DLineW'(93);
+      QAM64:   return DLineW'(158);
+      QAM128:  return DLineW'(209);
+      default: return DLineW'(339);
+    endcase
+  endfunction
+
+  localparam int unsigned DLineSumW = DataW + 2;
+
+  typedef logic signed [DLineSumW-1:0] dline_sum_t;
+
+  // sat(rnd(v, 5), 10)
+  function automatic logic signed [DLineW-1:0] dline_round(input dline_sum_t value);
+    dline_sum_t rounded;
+    rounded = (value + DLineSumW'(2 ** (DLineShift - 1))) >>> DLineShift;
+    if (rounded > DLineSumW'(2 ** (DLineW - 1) - 1)) return DLineW'(2 ** (DLineW - 1) - 1);
+    if (rounded < -DLineSumW'(2 ** (DLineW - 1))) return DLineW'(-(2 ** (DLineW - 1)));
+    return DLineW'(rounded);
+  endfunction
+
+  // Decision-directed entry, z' - e' rounded
+  function automatic dline_t dline_lms(input cplx_t z, input cplx_t err);
+    dline_t entry;
+    entry.i = dline_round(DLineSumW'(z.i) - DLineSumW'(err.i));
+    entry.q = dline_round(DLineSumW'(z.q) - DLineSumW'(err.q));
+    return entry;
+  endfunction
+
+  // Blind entry, z' rounded and held within the constellation
+  function automatic logic signed [DLineW-1:0] dline_clip(input logic signed [DLineW-1:0] value,
+                                                          input logic [DLineW-1:0] limit);
+    if (value > $signed(limit)) return $signed(limit);
+    if (value < -$signed(limit)) return -$signed(limit);
+    return value;
+  endfunction
+
+  function automatic dline_t dline_blind(input cplx_t z, input qam_e qam);
+    dline_t entry;
+    entry.i = dline_clip(dline_round(DLineSumW'(z.i)), dline_limit(qam));
+    entry.q = dline_clip(dline_round(DLineSumW'(z.q)), dline_limit(qam));
+    return entry;
   endfunction
 
 endpackage

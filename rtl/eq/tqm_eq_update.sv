@@ -18,6 +18,8 @@ module tqm_eq_update
     input lane_res_t [EqLanes-1:0] grad,
     input logic                    apply_dfe,
     input logic                    apply_ffe,
+    input logic                    limit_dfe,
+    input logic      [        7:0] dfe_limit,
     input logic      [        4:0] shift_dfe,
     input logic      [        4:0] shift_ffe,
 
@@ -71,16 +73,32 @@ module tqm_eq_update
     return '{sat: 1'b0, value: CoefW'(next)};
   endfunction
 
+  // The tap limit lies inside the coefficient range, so it is compared with
+  // the unsaturated value, beside the saturation and not after it.
+  function automatic logic signed [CoefW-1:0] limit_tap(
+      input step_w_t next, input logic signed [CoefW-1:0] saturated, input logic on,
+      input step_w_t high, input step_w_t low);
+    if (on && next > high) return CoefW'(high);
+    if (on && next < low) return CoefW'(low);
+    return saturated;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Step shift
   // ---------------------------------------------------------------------------
   // A step is cleared where no update applies, which leaves the coefficient
   // as read and never saturates it.
-  step_t [DfeTaps-1:0] step_dfe_q;
-  step_t [FfeTaps-1:0] step_ffe_q;
+  step_t   [DfeTaps-1:0] step_dfe_q;
+  step_t   [FfeTaps-1:0] step_ffe_q;
+  logic                  limit_q;
+  step_w_t               limit_high_q;
+  step_w_t               limit_low_q;
 
   always_ff @(posedge clk) begin
     if (step_dfe_valid) begin
+      limit_q      <= limit_dfe;
+      limit_high_q <= StepW'({dfe_limit, DfeLimitShift'(0)});
+      limit_low_q  <= -StepW'({dfe_limit, DfeLimitShift'(0)});
       for (int tap = 0; tap < DfeTaps; tap++) begin
         step_dfe_q[tap].i <= apply_dfe ? half_step(grad[tap].i, shift_dfe) : '0;
         step_dfe_q[tap].q <= apply_dfe ? half_step(grad[tap].q, shift_dfe) : '0;
@@ -144,8 +162,12 @@ module tqm_eq_update
   always_ff @(posedge clk) begin
     if (coef_dfe_valid) begin
       for (int tap = 0; tap < DfeTaps; tap++) begin
-        coef_new.dfe[tap].i <= clamped_dfe[tap][0].value;
-        coef_new.dfe[tap].q <= clamped_dfe[tap][1].value;
+        coef_new.dfe[tap].i <= limit_tap(
+            diff_dfe_q[tap].i, clamped_dfe[tap][0].value, limit_q, limit_high_q, limit_low_q
+        );
+        coef_new.dfe[tap].q <= limit_tap(
+            diff_dfe_q[tap].q, clamped_dfe[tap][1].value, limit_q, limit_high_q, limit_low_q
+        );
       end
       sat_dfe_q <= sat_dfe;
     end

@@ -1,14 +1,13 @@
 // =============================================================================
-// tqm_eqout_if.sv : FFE and DFE outputs
+// tqm_eqout_if.sv : equalizer output
 // =============================================================================
 
 interface tqm_eqout_if;
   import tqm_pkg::*;
 
   logic  valid;
-  cplx_t ffe;  // before derotation
-  cplx_t dfe;  // derotated domain
+  cplx_t ffe;  // z', FFE and DFE before derotation
 
-  modport src(output valid, output ffe, output dfe);
-  modport dst(input valid, input ffe, input dfe);
+  modport src(output valid, output ffe);
+  modport dst(input valid, input ffe);
 endinterface

@@ -1,5 +1,5 @@
 // =============================================================================
-// tqm_err_if.sv : equalizer update errors
+// tqm_err_if.sv : equalizer update error
 // =============================================================================
 
 interface tqm_err_if;
@@ -7,9 +7,8 @@ interface tqm_err_if;
 
   // Strobe for the bound checkers, the consumer works on fixed cycles
   logic  valid;
-  cplx_t ffe;  // slicer error rotated back into the FFE domain
-  cplx_t dfe;  // slicer error in the derotated domain
+  cplx_t ffe;  // slicer error rotated back into the equalizer domain
 
-  modport src(output valid, output ffe, output dfe);
-  modport dst(input valid, input ffe, input dfe);
+  modport src(output valid, output ffe);
+  modport dst(input valid, input ffe);
 endinterface
