@@ -98,13 +98,9 @@ module tqm_sup_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         mode[c].state inside {SUP_OFF, SUP_ACQUIRE, SUP_TRACK, SUP_LOCKED, SUP_WARM, SUP_COLD});
 
-    a_dfe_not_cma :
+    a_dfe_when_active :
     assert property (@(posedge clk) disable iff (!rst_n)
-        mode[c].dfe_on |-> mode[c].eq_mode != EQ_CMA);
-
-    a_dfe_only_when_decided :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        mode[c].dfe_on |-> mode[c].state inside {SUP_TRACK, SUP_LOCKED, SUP_WARM});
+        mode[c].dfe_on == (mode[c].state inside {SUP_ACQUIRE, SUP_TRACK, SUP_LOCKED, SUP_WARM}));
 
     a_fine_when_locked :
     assert property (@(posedge clk) disable iff (!rst_n)

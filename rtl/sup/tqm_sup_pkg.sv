@@ -23,7 +23,6 @@ package tqm_sup_pkg;
   localparam timer_t AcqSettle = 24'd2048;  // ACQUIRE symbols before the hand-over
   localparam logic [15:0] AcqMargin = 16'd768;  // hand-over 3 dB below the lock MER
   localparam timer_t AcqFine = 24'd2048;  // ACQUIRE symbols before the fine CMA step
-  localparam timer_t TrackDfe = 24'd2000;  // TRACK symbols before the DFE joins
   localparam timer_t TrackFine = 24'd3000;  // TRACK symbols before the fine LMS step
   localparam timer_t TrackFail = 24'd3072;  // TRACK symbols before a window can fail it
   localparam timer_t TrackFail256 = 24'd4096;  // the same at 256-QAM
@@ -40,6 +39,7 @@ package tqm_sup_pkg;
   // ---------------------------------------------------------------------------
   // The timer is the count that the channel's next symbol reads, so a mode
   // that changes at count N first applies to the symbol with that count.
+  // The DFE line needs no decisions, so the DFE runs in every active state.
   function automatic mode_t state_mode(input sup_state_e state, input timer_t timer,
                                        input logic freeze, input logic reseed);
     mode_t mode;
@@ -49,13 +49,13 @@ package tqm_sup_pkg;
     case (state)
       SUP_ACQUIRE: begin
         mode.eq_mode  = EQ_CMA;
-        mode.dfe_on   = 1'b0;
+        mode.dfe_on   = 1'b1;
         mode.car_mode = CAR_FD;
         mode.fine     = (timer >= AcqFine);
       end
       SUP_TRACK: begin
         mode.eq_mode  = EQ_LMS;
-        mode.dfe_on   = (timer >= TrackDfe);
+        mode.dfe_on   = 1'b1;
         mode.car_mode = CAR_DD;
         mode.fine     = (timer >= TrackFine);
       end
