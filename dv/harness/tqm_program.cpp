@@ -63,6 +63,34 @@ static const uint32_t kCarGain[5][4] = {
 // Equalizer step shifts: CMA, LMS FFE, DFE
 static const uint32_t kEqShift[5][3] = {{8, 10, 2}, {10, 11, 3}, {12, 12, 4}, {14, 13, 5}, {16, 14, 6}};
 
+// Blind DFE per constellation and symbol rate: a row applies from its rate
+// up to the next row of the same constellation. These are the reset values
+// of MODE until the floating-point receiver gives its own.
+struct DfePreset {
+    int order;
+    double rs_from_hz;
+    uint32_t limit;
+    uint32_t cma_shift;
+};
+static const DfePreset kDfePreset[] = {
+    {16,  0.0, 0x20, 22},
+    {32,  0.0, 0x20, 22},
+    {64,  0.0, 0x20, 22},
+    {128, 0.0, 0x20, 22},
+    {256, 0.0, 0x20, 22},
+};
+
+static const DfePreset &dfe_preset(int order, double rs_hz)
+{
+    const DfePreset *best = nullptr;
+    for (const DfePreset &row : kDfePreset)
+        if (row.order == order && row.rs_from_hz <= rs_hz && (!best || row.rs_from_hz > best->rs_from_hz))
+            best = &row;
+    if (!best)
+        throw std::runtime_error("no DFE preset for " + std::to_string(order) + "-QAM");
+    return *best;
+}
+
 // Lock thresholds: lock_mer, save_mer, loss_err, acq_err
 static const uint32_t kLock[5][4] = {
     {3840, 4352, 2584, 3254}, {4608, 5120, 2591, 3261}, {5376, 5888, 2727, 3432},
@@ -85,7 +113,9 @@ ChannelConfig program_channel(const StimCase &stim, const StimChannel &channel, 
     const int code = qam_code(channel.qam);
     const double rolloff = read_rolloff(stim, channel);
     const int bank = rolloff > 0.0 ? bank_for(rolloff) : 0;
-    config.words[CFG_MODE] = (uint32_t)code | ((uint32_t)bank << 4) | (kMainTap << 8);
+    const DfePreset &dfe = dfe_preset(channel.qam, channel.rs_hz);
+    config.words[CFG_MODE] = (uint32_t)code | ((uint32_t)bank << 4) | (kMainTap << 8) | (dfe.limit << 16) |
+                             (dfe.cma_shift << 24);
 
     // Timing NCO step in samples per half symbol, and the rate ratio
     const double step = channel.fs_hz / (2.0 * channel.rs_hz);

@@ -27,7 +27,7 @@ namespace tqm {
 
 // Writable bits of the configuration words; reserved bits read as zero
 static const uint32_t kConfigMask[CFG_WORDS] = {
-    0x00000F37, 0xFFFFFFFF, 0x0000FFFF, 0x1F1F1F1F, 0x1FFF1FFF, 0x1F0F7FFF,
+    0x1FFF0F37, 0xFFFFFFFF, 0x0000FFFF, 0x1F1F1F1F, 0x1FFF1FFF, 0x1F0F7FFF,
     0xFFFFFFFF, 0xFFFFFFFF, 0x0000FFFF, 0xFFFFFFFF, 0x0000FFFF, 0x00FFFFFF};
 
 constexpr uint32_t kStepLow = 0x01400000;

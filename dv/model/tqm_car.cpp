@@ -104,10 +104,9 @@ void Carrier::start(const Slot &slot, bool freeze)
     cs((int64_t)phi0_, c_, s_);
 }
 
-cplx Carrier::derotate(const cplx &z, const cplx &d)
+cplx Carrier::derotate(const cplx &z)
 {
-    return make_cplx(sat(rnd(z.i * c_ + z.q * s_, 14) + d.i, 16),
-                     sat(rnd(z.q * c_ - z.i * s_, 14) + d.q, 16));
+    return make_cplx(rsat(z.i * c_ + z.q * s_, 14, 16), rsat(z.q * c_ - z.i * s_, 14, 16));
 }
 
 static int64_t sign_of(int64_t x)
@@ -186,7 +185,6 @@ void Carrier::update(const cplx &y, const cplx &a, const cplx &e)
 
     // Error rotation with the derotation angle
     err_ffe_ = make_cplx(rsat(e.i * c_ - e.q * s_, 14, 16), rsat(e.i * s_ + e.q * c_, 14, 16));
-    err_dfe_ = e;
 
     // Context write
     ctx_.phi = phi1;

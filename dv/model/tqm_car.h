@@ -69,14 +69,13 @@ public:
     // Symbol start and offload; freeze is the slot's gate.
     void start(const Slot &slot, bool freeze);
 
-    // Fine derotator: y from the FFE output z and the DFE output d
-    cplx derotate(const cplx &z, const cplx &d);
+    // Fine derotator: y from the equalizer output z'
+    cplx derotate(const cplx &z);
 
     // Phase detector, loop and error rotation on the slicer result
     void update(const cplx &y, const cplx &a, const cplx &e);
 
     cplx err_ffe() const { return err_ffe_; }
-    cplx err_dfe() const { return err_dfe_; }
     // Mixer word: the 32-bit coarse frequency rounded to 24 bits, plus the sweep
     int64_t coarse_freq() const { return swrap(rnd(f1_, 8) + sweep_off_, 24); }
     int64_t car_freq() const { return i1_; }
@@ -105,7 +104,7 @@ private:
     FdOutput fd_;
     JumpOutput jump_;
     SweepControl sweep_;
-    cplx err_ffe_, err_dfe_;
+    cplx err_ffe_;
 };
 
 }  // namespace tqm

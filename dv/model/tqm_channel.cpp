@@ -105,12 +105,11 @@ Beat Channel::issue()
     if (slot.init)
         eq_.reset();
     car_.start(slot, gate.freeze);
-    cplx z, d;
-    eq_.filter(slot, gate.freeze, y_mid, y_on, z, d);
-    const cplx y = car_.derotate(z, d);
+    const cplx z = eq_.filter(slot, gate.freeze, y_mid, y_on);
+    const cplx y = car_.derotate(z);
     const SlcResult result = slc_.slice(slot, gate.freeze, y);
     car_.update(y, result.dec, result.err);
-    eq_.finish(result.dec, car_.err_ffe(), car_.err_dfe());
+    eq_.finish(car_.err_ffe());
     mixer_.set_freq(car_.coarse_freq());
 
     // Saved-valid flag at TCoefSave

@@ -28,7 +28,7 @@ enum ConfigWord {
 };
 
 constexpr std::array<uint32_t, CFG_WORDS> kConfigReset = {
-    0x00000404, 0x02000000, 0x00004000, 0x120A1008, 0x0BE00CA5, 0x1F0A19D0,
+    0x16200404, 0x02000000, 0x00004000, 0x120A1008, 0x0BE00CA5, 0x1F0A19D0,
     0x1D001B00, 0x0AD40DA2, 0x00000020, 0x00000000, 0x00000000, 0x00304003};
 
 inline uint32_t field(uint32_t word, int high, int low)
@@ -50,6 +50,8 @@ struct ChannelConfig {
     int qam() const { return (int)field(words[CFG_MODE], 2, 0); }
     int mf_bank() const { return (int)field(words[CFG_MODE], 5, 4); }
     int main_tap() const { return (int)field(words[CFG_MODE], 11, 8); }
+    int dfe_limit() const { return (int)field(words[CFG_MODE], 23, 16); }
+    int dfe_cma_shift() const { return (int)field(words[CFG_MODE], 28, 24); }
 };
 
 }  // namespace tqm

@@ -16,14 +16,15 @@ struct Constellation {
     int64_t r2_q18;      // CMA modulus x 2^18
     int soft_shift;
     int corner;          // cross corner: |I| >= corner and |Q| >= corner removed, 0 for square
+    int64_t dfe_radius;  // K_q, largest point radius in DFE line units
 };
 
 constexpr Constellation kConstellations[5] = {
-    {0, 16,  4,  10,  2621440,  3460301, 3, 0},
-    {1, 32,  6,  20,  5242880,  6868173, 4, 5},
-    {2, 64,  8,  42,  11010048, 15204352, 4, 0},
-    {3, 128, 12, 82,  21495808, 28861415, 5, 9},
-    {4, 256, 16, 170, 44564480, 62180557, 5, 0},
+    {0, 16,  4,  10,  2621440,  3460301,  3, 0, 68},
+    {1, 32,  6,  20,  5242880,  6868173,  4, 5, 93},
+    {2, 64,  8,  42,  11010048, 15204352, 4, 0, 158},
+    {3, 128, 12, 82,  21495808, 28861415, 5, 9, 209},
+    {4, 256, 16, 170, 44564480, 62180557, 5, 0, 339},
 };
 
 inline const Constellation &constellation(int code)
@@ -54,7 +55,6 @@ namespace rules {
 constexpr int64_t kTimeoutUnit       = 256;      // symbols per track_timeout
 constexpr int64_t kHandOverTime      = 2048;     // ACQUIRE symbols before TRACK
 constexpr int64_t kHandOverMargin    = 768;      // 3 dB below lock_mer
-constexpr int64_t kDfeDelay          = 2000;     // TRACK symbols before the DFE
 constexpr int64_t kFineAcquire       = 2048;     // ACQUIRE symbols before the fine step
 constexpr int64_t kFineTrack         = 3000;     // TRACK symbols before the fine step
 constexpr int64_t kFineStepAdd       = 1;        // added to every step shift

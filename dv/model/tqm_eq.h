@@ -26,13 +26,12 @@ struct EqContext {
     int64_t energy_last = 0;
     int64_t energy_part = 0;
     int64_t cost = 0;
-    cplx err_dfe;
     cplx err_ffe;
     bool upd_dfe = false;
     bool upd_en = false;
     bool upd_fine = false;
     int upd_mode = 0;
-    cplx dec_new;
+    cplx dfe_new;
     std::array<cplx, kDfeTaps> dline{};
     std::array<cplx, kFfeTaps> xline{};
 };
@@ -41,11 +40,11 @@ class Equalizer {
 public:
     void reset();
 
-    // Update from the stored errors, then the FFE and DFE outputs.
-    void filter(const Slot &slot, bool freeze, const cplx &mid, const cplx &on, cplx &z, cplx &d);
+    // Update from the stored error, then the equalizer output z'
+    cplx filter(const Slot &slot, bool freeze, const cplx &mid, const cplx &on);
 
-    // Stored errors, decision and metrics of the slot
-    void finish(const cplx &dec, const cplx &err_ffe, const cplx &err_dfe);
+    // Stored error and DFE line entry of the slot, from e' of the carrier unit
+    void finish(const cplx &err_ffe);
 
     int64_t cma_cost() const { return ctx_.cost; }
     int64_t tap_energy() const { return ctx_.energy_last; }

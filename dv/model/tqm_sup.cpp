@@ -20,12 +20,13 @@ Mode modes_of(int state, int64_t timer)
     switch (state) {
     case SUP_ACQUIRE:
         mode.eq_mode = EQ_CMA;
+        mode.dfe_on = true;
         mode.car_mode = CAR_FD;
         mode.fine = timer >= kFineAcquire;
         break;
     case SUP_TRACK:
         mode.eq_mode = EQ_LMS;
-        mode.dfe_on = timer >= kDfeDelay;
+        mode.dfe_on = true;
         mode.car_mode = CAR_DD;
         mode.fine = timer >= kFineTrack;
         break;

@@ -252,7 +252,6 @@ module tqm_car_tb;
     logic [4:0]  consumed;
     logic        freeze;
     cplx_t       z;
-    cplx_t       d;
     dec_t        a;
     cplx_t       e;
     mix_t [3:0]  mix_mid;
@@ -420,10 +419,8 @@ module tqm_car_tb;
       amp_q = 512.0 * (ai * $sin(angle) + aq * $cos(angle)) + $urandom_range(0, 16) - 8.0;
       r.z.i = DataW'(sat(longint'($floor(amp_i + 0.5)), DataW));
       r.z.q = DataW'(sat(longint'($floor(amp_q + 0.5)), DataW));
-      r.d   = '0;
     end else begin
       r.z   = rand_cplx($urandom_range(0, 3) == 0 ? 32767 : 8000);
-      r.d   = rand_cplx($urandom_range(0, 3) == 0 ? 32767 : 2000);
       r.a.i = DecW'(rand_level(15));
       r.a.q = DecW'(rand_level(15));
       r.e   = rand_cplx($urandom_range(0, 3) == 0 ? 32767 : 1000);
@@ -475,8 +472,8 @@ module tqm_car_tb;
 
     // derotation
     trig(phi0, c, s);
-    yi = sat(rnd(r.z.i * c + r.z.q * s, 14) + r.d.i, 16);
-    yq = sat(rnd(r.z.q * c - r.z.i * s, 14) + r.d.q, 16);
+    yi = sat(rnd(r.z.i * c + r.z.q * s, 14), 16);
+    yq = sat(rnd(r.z.q * c - r.z.i * s, 14), 16);
     r.y.i = DataW'(yi);
     r.y.q = DataW'(yq);
 
@@ -660,7 +657,6 @@ module tqm_car_tb;
     n = slot_at(t, TEqOut);
     eqout.valid = live(n);
     eqout.ffe = live(n) ? rec[n%Ring].z : '0;
-    eqout.dfe = live(n) ? rec[n%Ring].d : '0;
 
     n = slot_at(t, TSlc);
     slc.valid = live(n);
@@ -713,7 +709,6 @@ module tqm_car_tb;
     if (err.valid !== live(n)) fail("err.valid", t, err.valid, live(n));
     if (live(n) && err.ffe !== rec[n%Ring].err_ffe)
       fail("err.ffe", n, err.ffe, rec[n%Ring].err_ffe);
-    if (live(n) && err.dfe !== rec[n%Ring].e) fail("err.dfe", n, err.dfe, rec[n%Ring].e);
 
     n = slot_at(t, TCoarse);
     if (coarse.valid !== live(n)) fail("coarse.valid", t, coarse.valid, live(n));

@@ -78,6 +78,21 @@ module tqm_eq_tb;
     endcase
   endfunction
 
+  // Largest point radius in DFE line units
+  function automatic longint kq_of(int qam);
+    case (qam)
+      0: return 68;
+      1: return 93;
+      2: return 158;
+      3: return 209;
+      default: return 339;
+    endcase
+  endfunction
+
+  function automatic longint limit(longint x, longint l);
+    return x > l ? l : (x < -l ? -l : x);
+  endfunction
+
   // ===========================================================================
   // Channel state of the reference, decoded
   // ===========================================================================
@@ -86,12 +101,10 @@ module tqm_eq_tb;
     longint xq[FfeTaps];
     longint ai[DfeTaps];
     longint aq[DfeTaps];
-    longint dec_i;
-    longint dec_q;
+    longint new_i;
+    longint new_q;
     longint ef_i;
     longint ef_q;
-    longint ed_i;
-    longint ed_q;
     int     upd_mode;
     bit     upd_en;
     bit     upd_dfe;
@@ -121,20 +134,18 @@ module tqm_eq_tb;
       p.xline[k].q = DataW'(r.xq[k]);
     end
     for (int k = 0; k < DfeTaps; k++) begin
-      p.dline[k].i = DecW'(r.ai[k]);
-      p.dline[k].q = DecW'(r.aq[k]);
+      p.dline[k].i = 10'(r.ai[k]);
+      p.dline[k].q = 10'(r.aq[k]);
     end
     return p;
   endfunction
 
   function automatic eq_ctx_t pack_ctx(ref_ctx_t r);
     eq_ctx_t p;
-    p.dec_new.i   = DecW'(r.dec_i);
-    p.dec_new.q   = DecW'(r.dec_q);
+    p.dfe_new.i   = 10'(r.new_i);
+    p.dfe_new.q   = 10'(r.new_q);
     p.err_ffe.i   = DataW'(r.ef_i);
     p.err_ffe.q   = DataW'(r.ef_q);
-    p.err_dfe.i   = DataW'(r.ed_i);
-    p.err_dfe.q   = DataW'(r.ed_q);
     p.upd_mode    = eq_mode_e'(r.upd_mode);
     p.upd_en      = r.upd_en;
     p.upd_dfe     = r.upd_dfe;
@@ -200,6 +211,17 @@ module tqm_eq_tb;
     return 2 * longint'($urandom_range(0, 15)) - 15;
   endfunction
 
+  // DFE line entry, often at the 10-bit limits
+  function automatic longint rand_entry();
+    case ($urandom_range(
+        0, 3
+    ))
+      0: return $urandom_range(0, 1) ? 511 : -512;
+      1: return rand_signed(6);
+      default: return rand_signed(10);
+    endcase
+  endfunction
+
   function automatic ref_ctx_t rand_ctx();
     ref_ctx_t r;
     for (int k = 0; k < FfeTaps; k++) begin
@@ -207,15 +229,13 @@ module tqm_eq_tb;
       r.xq[k] = rand_data();
     end
     for (int k = 0; k < DfeTaps; k++) begin
-      r.ai[k] = rand_dec();
-      r.aq[k] = rand_dec();
+      r.ai[k] = rand_entry();
+      r.aq[k] = rand_entry();
     end
-    r.dec_i       = rand_dec();
-    r.dec_q       = rand_dec();
+    r.new_i       = rand_entry();
+    r.new_q       = rand_entry();
     r.ef_i        = rand_data();
     r.ef_q        = rand_data();
-    r.ed_i        = rand_data();
-    r.ed_q        = rand_data();
     r.upd_mode    = $urandom_range(0, 3);
     r.upd_en      = $urandom_range(0, 3) != 0;
     r.upd_dfe     = $urandom_range(0, 1);
@@ -255,12 +275,10 @@ module tqm_eq_tb;
     gate_t       gate;
     dec_t        dec;
     cplx_t       err_ffe;
-    cplx_t       err_dfe;
     coef_row_t   exp_coef;
     eq_ctx_t     exp_ctx;
     eq_line_t    exp_line;
     cplx_t       exp_z;
-    cplx_t       exp_d;
     logic [15:0] exp_cost;
     logic [15:0] exp_energy;
     bit          exp_sat;
@@ -278,12 +296,10 @@ module tqm_eq_tb;
     r.gate       = '0;
     r.dec        = '0;
     r.err_ffe    = '0;
-    r.err_dfe    = '0;
     r.exp_coef   = '0;
     r.exp_ctx    = '0;
     r.exp_line   = '0;
     r.exp_z      = '0;
-    r.exp_d      = '0;
     r.exp_cost   = '0;
     r.exp_energy = '0;
     r.exp_sat    = 0;
@@ -299,6 +315,9 @@ module tqm_eq_tb;
   int n_init;
   int n_restore;
   int n_upd;
+  int n_upd_cma;
+  int n_limit;
+  int n_kq;
 
   function automatic longint clamp_count(longint v, longint w, inout int hi, inout int lo);
     longint s = sat(v, w);
@@ -325,6 +344,10 @@ module tqm_eq_tb;
     longint   aq          [DfeTaps];
     longint   acc_i;
     longint   acc_q;
+    longint   dfe_i;
+    longint   dfe_q;
+    longint   lim;
+    longint   kq;
     longint   zi;
     longint   zq;
     longint   m;
@@ -351,14 +374,17 @@ module tqm_eq_tb;
 
     // Update from the previous symbol
     apply_ffe = !s.init && !s.restore && st.upd_en && (st.upd_mode == 1 || st.upd_mode == 2);
-    apply_dfe = !s.init && !s.restore && st.upd_en && st.upd_mode == 2 && st.upd_dfe;
+    apply_dfe = apply_ffe && st.upd_dfe;
     // the fine step of the stored symbol adds 1, held at 31
     sh = st.upd_mode == 2 ? int'(s.cfg.adapt.mu_ffe_shift) : int'(s.cfg.adapt.mu_cma_shift);
-    shd = int'(s.cfg.adapt.mu_dfe_shift);
+    shd = st.upd_mode == 2 ? int'(s.cfg.adapt.mu_dfe_shift) + 4 : int'(s.cfg.mode.dfe_cma_shift);
     if (st.upd_fine) begin
-      sh  = (sh + 1 > 31) ? 31 : sh + 1;
-      shd = (shd + 1 > 31) ? 31 : shd + 1;
+      sh  = sh + 1;
+      shd = shd + 1;
     end
+    sh  = sh > 31 ? 31 : sh;
+    shd = shd > 31 ? 31 : shd;
+    lim = longint'(s.cfg.mode.dfe_limit) <<< 12;
     nrow = row;
     if (apply_ffe) begin
       n_upd++;
@@ -370,11 +396,18 @@ module tqm_eq_tb;
       end
     end
     if (apply_dfe) begin
+      if (st.upd_mode == 1) n_upd_cma++;
       for (int k = 0; k < DfeTaps; k++) begin
-        longint gi = st.ed_i * st.ai[k] + st.ed_q * st.aq[k];
-        longint gq = st.ed_q * st.ai[k] - st.ed_i * st.aq[k];
+        longint gi = st.ef_i * st.ai[k] + st.ef_q * st.aq[k];
+        longint gq = st.ef_q * st.ai[k] - st.ef_i * st.aq[k];
         nrow.bi[k] = clamp_count(row.bi[k] - rnd(gi, shd), 24, hi, lo);
         nrow.bq[k] = clamp_count(row.bq[k] - rnd(gq, shd), 24, hi, lo);
+        // tap limit of blind adaptation, outside coef_sat
+        if (st.upd_mode == 1) begin
+          if (limit(nrow.bi[k], lim) != nrow.bi[k] || limit(nrow.bq[k], lim) != nrow.bq[k]) n_limit++;
+          nrow.bi[k] = limit(nrow.bi[k], lim);
+          nrow.bq[k] = limit(nrow.bq[k], lim);
+        end
       end
     end
     any_sat = (hi + lo) != 0;
@@ -391,14 +424,14 @@ module tqm_eq_tb;
       xi[k] = st.xi[k-2];
       xq[k] = st.xq[k-2];
     end
-    ai[0] = st.dec_i;
-    aq[0] = st.dec_q;
+    ai[0] = st.new_i;
+    aq[0] = st.new_q;
     for (int k = 1; k < DfeTaps; k++) begin
       ai[k] = st.ai[k-1];
       aq[k] = st.aq[k-1];
     end
 
-    // Filter
+    // Filter, one exact sum of both filters
     acc_i = 0;
     acc_q = 0;
     for (int k = 0; k < FfeTaps; k++) begin
@@ -407,20 +440,22 @@ module tqm_eq_tb;
       acc_i += fi * xi[k] - fq * xq[k];
       acc_q += fi * xq[k] + fq * xi[k];
     end
+    dfe_i = 0;
+    dfe_q = 0;
+    for (int k = 0; k < DfeTaps; k++) begin
+      longint fi = asr(nrow.bi[k], 8);
+      longint fq = asr(nrow.bq[k], 8);
+      dfe_i += fi * ai[k] - fq * aq[k];
+      dfe_q += fi * aq[k] + fq * ai[k];
+    end
+    if (s.mode.dfe_on) begin
+      acc_i += 32 * dfe_i;
+      acc_q += 32 * dfe_q;
+    end
     zi = sat(rnd(acc_i, 12), 16);
     zq = sat(rnd(acc_q, 12), 16);
     r.exp_z.i = DataW'(zi);
     r.exp_z.q = DataW'(zq);
-    acc_i = 0;
-    acc_q = 0;
-    for (int k = 0; k < DfeTaps; k++) begin
-      longint fi = asr(nrow.bi[k], 8);
-      longint fq = asr(nrow.bq[k], 8);
-      acc_i += fi * ai[k] - fq * aq[k];
-      acc_q += fi * aq[k] + fq * ai[k];
-    end
-    r.exp_d.i = s.mode.dfe_on ? DataW'(sat(rnd(acc_i, 3), 16)) : '0;
-    r.exp_d.q = s.mode.dfe_on ? DataW'(sat(rnd(acc_q, 3), 16)) : '0;
 
     // CMA error and cost
     m = sat(rnd(zi * zi + zq * zq - r2_of(int'(s.cfg.mode.qam)), 12), 16);
@@ -446,17 +481,20 @@ module tqm_eq_tb;
     nx.xq = xq;
     nx.ai = ai;
     nx.aq = aq;
-    nx.dec_i = longint'(r.dec.i);
-    nx.dec_q = longint'(r.dec.q);
+    kq = kq_of(int'(s.cfg.mode.qam));
+    if (s.mode.eq_mode == EQ_LMS) begin
+      nx.new_i = sat(rnd(zi - longint'(r.err_ffe.i), 5), 10);
+      nx.new_q = sat(rnd(zq - longint'(r.err_ffe.q), 5), 10);
+    end else begin
+      nx.new_i = limit(sat(rnd(zi, 5), 10), kq);
+      nx.new_q = limit(sat(rnd(zq, 5), 10), kq);
+      if (nx.new_i != sat(rnd(zi, 5), 10) || nx.new_q != sat(rnd(zq, 5), 10)) n_kq++;
+    end
     nx.ef_i = 0;
     nx.ef_q = 0;
-    nx.ed_i = 0;
-    nx.ed_q = 0;
     if (s.mode.eq_mode == EQ_LMS) begin
       nx.ef_i = longint'(r.err_ffe.i);
       nx.ef_q = longint'(r.err_ffe.q);
-      nx.ed_i = longint'(r.err_dfe.i);
-      nx.ed_q = longint'(r.err_dfe.q);
     end else if (s.mode.eq_mode == EQ_CMA) begin
       nx.ef_i = sat(rnd(zi * m, 13), 16);
       nx.ef_q = sat(rnd(zq * m, 13), 16);
@@ -507,6 +545,8 @@ module tqm_eq_tb;
     s.cfg.adapt.mu_ffe_shift = rand_shift();
     s.cfg.adapt.mu_cma_shift = rand_shift();
     s.cfg.adapt.mu_dfe_shift = rand_shift();
+    s.cfg.mode.dfe_cma_shift = rand_shift();
+    s.cfg.mode.dfe_limit = 8'($urandom_range(0, 3) == 0 ? $urandom_range(0, 2) * 127 : $urandom_range(0, 255));
     if (s.init) ref_seq[ch] = '0;
     s.seq = ref_seq[ch];
     ref_seq[ch]++;
@@ -585,8 +625,7 @@ module tqm_eq_tb;
 
     if (slot_at(t, TEqOut, r)) begin
       if (eqout.valid !== 1'b1) fail("eqout strobe", r.t0, r.ch);
-      if (eqout.ffe !== r.exp_z) fail("z", r.t0, r.ch);
-      if (eqout.dfe !== r.exp_d) fail("d", r.t0, r.ch);
+      if (eqout.ffe !== r.exp_z) fail("z'", r.t0, r.ch);
     end else if (eqout.valid !== 1'b0) begin
       fail("eqout strobe", t, -1);
     end
@@ -633,7 +672,6 @@ module tqm_eq_tb;
     r.dec.i       = DecW'(rand_dec());
     r.dec.q       = DecW'(rand_dec());
     r.err_ffe     = rand_cplx();
-    r.err_dfe     = rand_cplx();
     model_slot(r);
     ring[ring_index(t)] = r;
     last_issue[r.ch] = t;
@@ -660,7 +698,6 @@ module tqm_eq_tb;
     slc.res              <= 'x;
     err.valid            <= 1'b0;
     err.ffe              <= 'x;
-    err.dfe              <= 'x;
 
     if (slot_at(t, 0, r)) begin
       slot.valid <= 1'b1;
@@ -694,7 +731,6 @@ module tqm_eq_tb;
     if (slot_at(t, TErr, r)) begin
       err.valid <= 1'b1;
       err.ffe   <= r.err_ffe;
-      err.dfe   <= r.err_dfe;
     end
   endtask
 
@@ -708,6 +744,9 @@ module tqm_eq_tb;
     n_init = 0;
     n_restore = 0;
     n_upd = 0;
+    n_upd_cma = 0;
+    n_limit = 0;
+    n_kq = 0;
     foreach (ring[k]) ring[k] = empty_rec();
 
     // Random start state of every channel, mirrored in the store
@@ -742,6 +781,7 @@ module tqm_eq_tb;
     $display("slots %0d, COEF writes checked %0d, init %0d, restore %0d, updates %0d", issued,
              checked, n_init, n_restore, n_upd);
     $display("saturating slots %0d, clamps high %0d, low %0d", n_sat, n_sat_hi, n_sat_lo);
+    $display("blind DFE updates %0d, tap limits %0d, line entries at K_q %0d", n_upd_cma, n_limit, n_kq);
     if (checked != issued) begin
       errors++;
       $error("%0d slots issued but %0d checked", issued, checked);
@@ -749,6 +789,10 @@ module tqm_eq_tb;
     if (n_sat == 0 || n_sat_hi == 0 || n_sat_lo == 0 || n_init == 0 || n_restore == 0) begin
       errors++;
       $error("saturation, init or restore not reached");
+    end
+    if (n_upd_cma == 0 || n_limit == 0 || n_kq == 0) begin
+      errors++;
+      $error("blind DFE update, tap limit or line limit not reached");
     end
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);

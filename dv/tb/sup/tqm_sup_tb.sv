@@ -32,7 +32,6 @@ module tqm_sup_tb;
   localparam int RefAcqSettle = 2048;
   localparam int RefAcqMargin = 768;  // 3 dB in Q8.8
   localparam int RefAcqFine = 2048;
-  localparam int RefTrackDfe = 2000;
   localparam int RefTrackFine = 3000;
   localparam int RefTrackFail = 3072;
   localparam int RefTrackFail256 = 4096;
@@ -267,7 +266,7 @@ module tqm_sup_tb;
     m.freeze = freeze;
     m.reseed = reseed;
     m.eq_mode = (s == SUP_ACQUIRE) ? EQ_CMA : (lms_state(s) && !warm_hold) ? EQ_LMS : EQ_HOLD;
-    m.dfe_on = (s == SUP_TRACK) ? timer >= RefTrackDfe : lms_state(s);
+    m.dfe_on = s == SUP_ACQUIRE || lms_state(s);
     m.car_mode = (s == SUP_ACQUIRE || warm_hold) ? CAR_FD : lms_state(s) ? CAR_DD : CAR_HOLD;
     m.fine = (s == SUP_ACQUIRE) ? timer >= RefAcqFine :
              (s == SUP_TRACK) ? timer >= RefTrackFine :
@@ -509,7 +508,7 @@ module tqm_sup_tb;
         !(r.mer_new && r.mer_db >= LockMer) && 256 * timeouts[ch] > RefTrackFine)
       count_hit("TRACK timeout after the fine step");
     if (m.state == SUP_ACQUIRE && m.fine) count_hit("fine CMA step");
-    if (m.state == SUP_TRACK && m.dfe_on && !m.fine) count_hit("DFE joins in TRACK");
+    if (m.state == SUP_ACQUIRE && m.dfe_on) count_hit("DFE in ACQUIRE");
     if (m.state == SUP_TRACK && m.fine) count_hit("fine LMS step in TRACK");
     if (m.state == SUP_WARM && m.eq_mode == EQ_HOLD) count_hit("WARM on held coefficients");
     if (m.state == SUP_WARM && m.eq_mode == EQ_LMS) count_hit("WARM on LMS");
@@ -750,7 +749,7 @@ module tqm_sup_tb;
       "hand-over ahead of expiry",
       "dwell expiry",
       "fine CMA step",
-      "DFE joins in TRACK",
+      "DFE in ACQUIRE",
       "fine LMS step in TRACK",
       "WARM on held coefficients",
       "WARM on LMS",
