@@ -50,6 +50,8 @@ struct Options {
     int probe = -1;                // channel whose status words are compared in flight
     int offload_shift = -1;        // ADAPT.OFFLOAD_SHIFT for every channel, -1 for the preset
     int mu_shift = -1;             // all three ADAPT step shifts, -1 for the presets
+    int dfe_limit = -1;            // MODE.DFE_LIMIT for every channel, -1 for the preset
+    int dfe_cma_shift = -1;        // MODE.DFE_CMA_SHIFT for every channel, -1 for the preset
     bool no_save = false;          // SAVE_MER at its maximum, so that no save is made
     std::vector<std::pair<int, uint32_t>> overrides;   // configuration words set by hand
     long settle = 0;               // beats skipped before measuring
@@ -83,6 +85,7 @@ static void usage()
             "           [--samples N] [--channel C]... [--build full|nocross|nosnap] [--skip-cross]\n"
             "           [--measure --settle N] [--keep-going] [--set WORD=VALUE]\n"
             "           [--probe CHANNEL] [--offload-shift N] [--mu-shift N] [--no-save]\n"
+            "           [--dfe-limit N] [--dfe-cma-shift N]\n"
             "           [--watchdog N] [--ready-end CYCLE --expect-drops [--drop-clears N]]\n"
             "           [--lock-within N] [--lock-bound C=N] [--never-lock] [--stay-locked]\n"
             "           [--loss-within N --relock-within N] [--erasures] [--phase-jumps WINDOW]\n"
@@ -164,6 +167,8 @@ static Options parse(int argc, char **argv)
         else if (arg == "--channel")      options.channels.push_back(std::stoi(argv[++k]));
         else if (arg == "--offload-shift") options.offload_shift = std::stoi(argv[++k]);
         else if (arg == "--mu-shift")     options.mu_shift = std::stoi(argv[++k]);
+        else if (arg == "--dfe-limit")    options.dfe_limit = std::stoi(argv[++k]);
+        else if (arg == "--dfe-cma-shift") options.dfe_cma_shift = std::stoi(argv[++k]);
         else if (arg == "--no-save")      options.no_save = true;
         else if (arg == "--set") {
             const std::string value = argv[++k];
@@ -320,6 +325,12 @@ void Run::configure(int rotate)
         if (options_.mu_shift >= 0)
             config.words[CFG_ADAPT] = (config.words[CFG_ADAPT] & ~0x7FFFu) |
                                       (uint32_t)options_.mu_shift * 0x421u;
+        if (options_.dfe_limit >= 0)
+            config.words[CFG_MODE] = (config.words[CFG_MODE] & ~(0xFFu << 16)) |
+                                     ((uint32_t)options_.dfe_limit << 16);
+        if (options_.dfe_cma_shift >= 0)
+            config.words[CFG_MODE] = (config.words[CFG_MODE] & ~(0x1Fu << 24)) |
+                                     ((uint32_t)options_.dfe_cma_shift << 24);
         for (const auto &word : options_.overrides)
             config.words.at(word.first) = word.second;
         config.bank = default_bank(config.mf_bank());

@@ -34,6 +34,8 @@ struct Options {
     int car_preset = 1;             // w_n T = 0.01, 0.015, 0.03 or 0.15
     int offload_shift = -1;
     bool sweep = false;             // default sweep in place of the harness's off
+    int dfe_limit = -1;             // MODE.DFE_LIMIT, -1 for the preset
+    int dfe_cma_shift = -1;         // MODE.DFE_CMA_SHIFT, -1 for the preset
     std::vector<std::pair<int, uint32_t>> overrides;
 };
 
@@ -73,6 +75,8 @@ static Options parse(int argc, char **argv)
         else if (arg == "--car-preset")       options.car_preset = std::stoi(value);
         else if (arg == "--offload-shift")    options.offload_shift = std::stoi(value);
         else if (arg == "--sweep")            options.sweep = std::stoi(value) != 0;
+        else if (arg == "--dfe-limit")        options.dfe_limit = std::stoi(value);
+        else if (arg == "--dfe-cma-shift")    options.dfe_cma_shift = std::stoi(value);
         else if (arg == "--set") {
             const size_t equals = value.find('=');
             if (equals == std::string::npos)
@@ -88,6 +92,7 @@ static Options parse(int argc, char **argv)
             "usage: model_run STIM_DIR [--settle N] [--samples N] [--channel C]... [--trace C]\n"
             "       [--tim-kp-add N] [--tim-ki-gap N] [--tim-lock-kp-add N] [--tim-lock-ki-gap N]\n"
             "       [--mu-add N] [--car-preset 0|1|2|3] [--offload-shift N] [--sweep 0|1]\n"
+            "       [--dfe-limit N] [--dfe-cma-shift N]\n"
             "       [--set WORD=VALUE]...");
     return options;
 }
@@ -110,6 +115,12 @@ static void adjust(ChannelConfig &config, const Options &options)
     adapt = (adapt & ~(0x3FFu << 5)) | (ffe << 5) | (dfe << 10);
     if (options.offload_shift >= 0)
         adapt = (adapt & ~(0x1Fu << 24)) | ((uint32_t)options.offload_shift << 24);
+
+    uint32_t &mode = config.words[CFG_MODE];
+    if (options.dfe_limit >= 0)
+        mode = (mode & ~(0xFFu << 16)) | ((uint32_t)options.dfe_limit << 16);
+    if (options.dfe_cma_shift >= 0)
+        mode = (mode & ~(0x1Fu << 24)) | ((uint32_t)options.dfe_cma_shift << 24);
 
     const uint32_t *car = kCarPresets[options.car_preset][config.qam()];
     config.words[CFG_CAR_GAIN] = car[0] | (car[1] << 8) | (car[2] << 16) | (car[3] << 24);

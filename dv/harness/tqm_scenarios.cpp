@@ -109,6 +109,7 @@ private:
     bool disable();
     bool snapshot();
     bool irq();
+    bool runaway();
 
     ScenarioOptions options_;
     Bench bench_;
@@ -117,7 +118,13 @@ private:
     uint32_t enabled_ = 0;
     uint64_t last_beat_ = 0;
     std::string failure_;
+    uint32_t runaway_mask_ = 0;
 };
+
+// Blind DFE of the runaway scenario: a limit of nearly 1.0 and a step 2^20
+// times the preset
+constexpr uint32_t kRunawayLimit = 255;
+constexpr uint32_t kRunawayShift = 2;
 
 bool Scenario::fail(const std::string &what)
 {
@@ -138,6 +145,9 @@ ChannelConfig Scenario::preset(int c) const
 {
     ChannelConfig config = program_channel(stim_, *tracks_[c].stim, options_.cross_en);
     config.channel = c;
+    if (runaway_mask_ >> c & 1)
+        config.words[CFG_MODE] = (config.words[CFG_MODE] & 0x0000FFFFu) | (kRunawayLimit << 16) |
+                                 (kRunawayShift << 24);
     config.bank = default_bank(config.mf_bank());
     return config;
 }
@@ -1075,6 +1085,72 @@ bool Scenario::irq()
     return true;
 }
 
+// =============================================================================
+// Runaway DFE recursion
+// =============================================================================
+// The 64-QAM channels of the echo case at 7 and 1 MBd start with a blind DFE
+// that runs away. Each attempt must end in a divergence and COLD, and the
+// next one must start again, without a lock. The preset MODE word and a
+// restart must then bring the channel to LOCKED.
+bool Scenario::runaway()
+{
+    const int channels[2] = {1, 3};
+    const uint32_t mask = (1u << channels[0]) | (1u << channels[1]);
+    runaway_mask_ = mask;
+    start(mask);
+    if (!failure_.empty())
+        return false;
+
+    // Attempts under the runaway DFE
+    uint32_t diverge[16] = {}, cold[16] = {};
+    bool locked = false;
+    for (int poll = 0; poll < 400; ++poll) {
+        if (!advance(8192))
+            return false;
+        bool done = true;
+        for (int c : channels) {
+            diverge[c] += read(TQM_STAT(c, TQM_STAT_DIVERGE)) & 0xFFFF;
+            cold[c] += read(TQM_STAT(c, TQM_STAT_COLD)) & 0xFFFF;
+            locked |= (read(TQM_STAT(c, TQM_STAT_STATE)) & TQM_STATE_LOCKED) != 0;
+            done &= diverge[c] >= 3;
+        }
+        if (done)
+            break;
+    }
+    for (int c : channels) {
+        printf("channel %d under the runaway DFE: DIVERGE %u, COLD %u\n", c, diverge[c], cold[c]);
+        if (diverge[c] < 3 || cold[c] < diverge[c])
+            return fail("channel " + std::to_string(c) + " did not diverge three times, each into COLD");
+    }
+    if (locked)
+        return fail("a channel locked under the runaway DFE");
+
+    // Preset MODE and a restart
+    runaway_mask_ = 0;
+    for (int c : channels) {
+        write_config(c, preset(c));
+        restart(c, {});
+    }
+    bool relocked[16] = {};
+    for (int poll = 0; poll < 2000; ++poll) {
+        if (!advance(8192))
+            return false;
+        bool done = true;
+        for (int c : channels) {
+            relocked[c] |= (read(TQM_STAT(c, TQM_STAT_STATE)) & TQM_STATE_LOCKED) != 0;
+            done &= relocked[c];
+        }
+        if (done)
+            break;
+    }
+    for (int c : channels) {
+        printf("channel %d on the preset DFE: LOCKED %d\n", c, relocked[c]);
+        if (!relocked[c])
+            return fail("channel " + std::to_string(c) + " did not lock on the preset DFE");
+    }
+    return drain() && check_tracks();
+}
+
 bool Scenario::run()
 {
     const auto started = std::chrono::steady_clock::now();
@@ -1085,6 +1161,7 @@ bool Scenario::run()
     else if (options_.name == "disable")   ok = disable();
     else if (options_.name == "snapshot")  ok = snapshot();
     else if (options_.name == "irq")       ok = irq();
+    else if (options_.name == "runaway")   ok = runaway();
     else throw std::runtime_error("unknown scenario " + options_.name);
     ok = ok && failure_.empty() && bench_.protocol_error().empty();
     if (!bench_.protocol_error().empty())

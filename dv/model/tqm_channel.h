@@ -49,6 +49,7 @@ public:
 
     const ChannelStatus &status() const { return status_; }
     const Carrier &carrier() const { return car_; }
+    const Equalizer &equalizer() const { return eq_; }
 
     // Status after every symbol, kept when enabled, for probing the design
     void keep_history(bool on) { keep_history_ = on; }
