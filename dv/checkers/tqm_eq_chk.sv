@@ -97,6 +97,8 @@ module tqm_eq_chk
   // ---------------------------------------------------------------------------
   a_blind_entry_limited :
   assert property (eq_wr_valid && wr_mode != EQ_LMS |-> entry_within(eq_wr_data.dfe_new, wr_qam));
+  // The new DFE row is checked a cycle after it is loaded, with the slot
+  // fields of that cycle
   a_cma_taps_limited :
   assert property (live[TCoefDfe+1] && limit_on |-> taps_within(dfe_new, limit));
 
@@ -131,7 +133,7 @@ bind tqm_eq tqm_eq_chk u_eq_chk (
     .wr_mode         (desc[DescWr].eq_mode),
     .wr_qam          (desc[DescWr].qam),
     .limit_on        (u_update.limit_q),
-    .limit           (desc[DescStep].dfe_limit),
+    .limit           (desc[DescStep+1].dfe_limit),
     .dfe_new         (u_update.coef_new.dfe),
     .lane_claims     (u_lanes.claims)
 );
