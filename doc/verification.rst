@@ -1289,6 +1289,13 @@ diverge_warm_ci    ci     ``diverge_warm``, 256-QAM at 1 and 7 MBd, 10 us
 timeout_cold_ci    ci     ``diverge`` over 3,850 symbols, TRACK_TIMEOUT 2
                           (512 symbols), TRACK to COLD without divergence,
                           never LOCKED
+dfe_runaway_ci     ci     the 64-QAM channels of ``cable_cl1`` at 7 and
+                          1 MBd with DFE_LIMIT 255 and DFE_CMA_SHIFT 2, three
+                          divergences each into COLD and no lock, then the
+                          preset MODE word and a restart, LOCKED
+acq_echo_ci        ci     ``cable_cl2`` over 7,000 symbols with
+                          DFE_CMA_SHIFT 10, so that the DFE adapts in
+                          ACQUIRE, every beat matched to the model
 =================  =====  ==================================================
 
 A relock through COLD has the lock time bound of the sequencer chapter,

@@ -410,6 +410,12 @@ write, joined by the DFE line entry, the CMA error and the cost of the slot.
 The EQ write data is not registered in the unit, because the store holds
 each write to its flop array in a register before the row is written.
 
+The DFE sum leaves its adder tree at cycle 36 and enters the FFE tree as
+32 S_d, so that z' is rounded once at cycle 38. The blind line entry is
+formed from z' at cycle 39, and the LMS entry from z' and ``err.ffe`` at
+cycle 50. The DFE limit acts beside the 24-bit saturation, in the stage that
+loads the new DFE coefficients at cycle 28.
+
 Ports
 ~~~~~
 
