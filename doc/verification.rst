@@ -969,10 +969,13 @@ Seven of the 20 channels never reach LOCKED: 256-QAM at 7 MBd on every
 model, 64-QAM at 7 MBd under the strong reflection, and 256-QAM at 1 MBd
 under CableLabs 2. Each has an echo more than two symbols behind the main
 path, and each stays in ACQUIRE with its MER register near that of the
-floating-point receiver, which fails on the same channels. ACQUIRE runs CMA
-on the FFE alone, with the DFE off, and with MAIN_TAP at 12 the FFE spans
-only 1.5 symbols behind its main tap, so the CMA output never reaches the
-hand-over level. Two locked channels miss the MER target on their MER
+floating-point receiver, which fails on the same channels. The DFE adapts
+in ACQUIRE, but at the preset DFE_CMA_SHIFT of 22 its CMA update rounds to
+zero, and with MAIN_TAP at 12 the FFE spans only 1.5 symbols behind its main
+tap, so the CMA output never reaches the hand-over level. The table above
+was measured before the DFE was moved ahead of the derotator. On the moved
+DFE ``mer_cl1_ci`` and ``mer_cl2_ci`` matched the model beat for beat with
+the same channels unlocked. Two locked channels miss the MER target on their MER
 register, which is one window at the end of the run: channel 3 of
 ``mer_cl3_ci`` reads 0.59 dB and channel 2 of ``mer_micro_ci`` 0.51 dB
 below the reference, while their soft outputs are 0.31 and 0.35 dB below.

@@ -192,9 +192,16 @@ in CI and record their verdict without failing it.
   freeze under 1 MBd FM is therefore untested.
 - At 256-QAM and 7 MBd no echo model locks, nor 256-QAM at 1 MBd with
   CableLabs 2, nor 64-QAM at 7 MBd with the -13 dB reflection (`mer_cl1_ci`
-  to `mer_micro_ci`, `echo_sweep_ci`, `echo_sweep`). CMA runs without the DFE
-  in ACQUIRE, and the main tap at 12 leaves 1.5 symbols of FFE behind it,
-  while each failing channel has an echo more than two symbols late. On the
+  to `mer_micro_ci`, `echo_sweep_ci`, `echo_sweep`). The DFE adapts in
+  ACQUIRE, but at the reset DFE_CMA_SHIFT of 22 its CMA update rounds to zero
+  (the model's DFE taps stay 0 through ACQUIRE on `cable_cl2`), so blind
+  acquisition still rests on the FFE, whose main tap at 12 leaves 1.5 symbols
+  behind it, while each failing channel has an echo more than two symbols
+  late. The presets of DFE_LIMIT and DFE_CMA_SHIFT are the reset values until
+  the floating-point receiver gives its own.
+- `ser256_ci` misses its lock bound on one channel: channel 1 locks after
+  18,433 symbols against 16,384, after a failed TRACK attempt, now that the
+  DFE adapts from the first symbol of TRACK. On the
   model, a main tap of 6 locks every channel but 256-QAM at 7 MBd with
   CableLabs 2, at a cost of about 0.7 dB of MER at 1 MBd. The
   floating-point receiver fails on the same channels, so it gives no MER
