@@ -200,8 +200,9 @@ in CI and record their verdict without failing it.
   late. The presets of DFE_LIMIT and DFE_CMA_SHIFT are the reset values until
   the floating-point receiver gives its own.
 - `ser256_ci` misses its lock bound on one channel: channel 1 locks after
-  18,433 symbols against 16,384, after a failed TRACK attempt, now that the
-  DFE adapts from the first symbol of TRACK. On the
+  18,433 symbols against 16,384, after two TRACK attempts that fell back to
+  ACQUIRE (model states), now that the DFE adapts from the first symbol of
+  TRACK. On the
   model, a main tap of 6 locks every channel but 256-QAM at 7 MBd with
   CableLabs 2, at a cost of about 0.7 dB of MER at 1 MBd. The
   floating-point receiver fails on the same channels, so it gives no MER
