@@ -1109,8 +1109,8 @@ bool Scenario::runaway()
             return false;
         bool done = true;
         for (int c : channels) {
-            diverge[c] += read(TQM_STAT(c, TQM_STAT_DIVERGE)) & 0xFFFF;
-            cold[c] += read(TQM_STAT(c, TQM_STAT_COLD)) & 0xFFFF;
+            diverge[c] = read(TQM_STAT(c, TQM_STAT_DIVERGE)) & 0xFFFF;
+            cold[c] = read(TQM_STAT(c, TQM_STAT_COLD)) & 0xFFFF;
             locked |= (read(TQM_STAT(c, TQM_STAT_STATE)) & TQM_STATE_LOCKED) != 0;
             done &= diverge[c] >= 3;
         }
