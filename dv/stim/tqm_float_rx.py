@@ -22,7 +22,6 @@ from tqm_theory import check_ser, constellation, ser
 MF_TAPS        = 24
 FFE_TAPS       = 16
 DFE_TAPS       = 24
-FFE_MAIN       = 12         # cold-start main tap, in T/2 samples from the newest
 MER_WINDOW     = 1024
 
 TIMING_KP      = 4e-3       # timing PI loop, in symbols per unit Gardner error
@@ -37,10 +36,11 @@ PHASE_KP       = 0.02       # carrier loop, radians per radian of phase error
 # carrier loop is proportional only. An integrator here wandered off at 256-QAM
 # when LMS started from the CMA output.
 PHASE_KI       = 0.0
-LMS_MU_FFE     = 2e-3
+# At 2e-3 the LMS of TRACK pulled a CMA-converged 256-QAM equalizer down from
+# the 24 dB of the hand-over and timed out on the echo cases.
+LMS_MU_FFE     = 5e-4
 LMS_MU_DFE     = 1e-3
 GEAR_SYMBOLS   = 3000       # LMS symbols before the step sizes drop
-DFE_DELAY      = 2000       # LMS symbols before the DFE joins
 GEAR_FACTOR    = 0.25
 WARMUP_SYMBOLS = 12000      # symbols ignored by MER and SER
 LOSS_DB        = 0.5        # SER check allowance for adaptation noise
@@ -65,14 +65,12 @@ REDUCED_RING   = {16: 14.0, 32: 30.0, 64: 86.0, 128: 158.0, 256: 282.0}
 ACQUIRE_WT     = 0.015      # carrier loop natural frequency w_n T per state
 TRACK_WT       = 0.015
 LOCKED_WT      = 0.03       # also WARM
-OFFLOAD_SHIFT  = 8
 SLOPE_AVERAGE  = 64
 ACQUIRE_MIN    = 2048       # ACQUIRE symbols before the hand-over
 HANDOVER_MARGIN = 3.0       # dB below the lock MER for the hand-over
 CMA_GEAR       = 0.25       # CMA step factor from CMA_GEAR_SYMBOLS of ACQUIRE on
 CMA_GEAR_SYMBOLS = 4096
 TRACK_TIMEOUT  = 8192
-TRACK_DFE      = 2000       # TRACK symbols before the DFE joins
 WARM_TIMEOUT   = 8192
 WARM_FD        = 512        # WARM symbols on the reduced detector before DD
 ERR_SHORT      = 32
@@ -96,6 +94,23 @@ WINDOW_SPAN    = 6          # symbols in the energy sum
 WINDOW_FACTOR  = 26.0       # energy of six symbols against the mean of one
 WINDOW_WATCH   = 6
 WINDOW_KERNEL  = (1.0, -0.5, 0.25)  # odd kernel on the errors 1, 2 and 3 symbols off the centre
+
+# =============================================================================
+# Equalizer presets
+# =============================================================================
+
+# Cold-start FFE main tap in T/2 samples from the newest, and the offload
+# shift, by symbol rate
+MAIN_TAP       = {1.0e6: 12, 7.0e6: 4}
+OFFLOAD_SHIFT  = {1.0e6: 14, 7.0e6: 16}
+
+# DFE under CMA: per-component tap limit in 1/256, and the step shift, so
+# that the DFE step is 2^-(shift+14) in grid units with the CMA error scale
+DFE_LIMIT      = {16: 32, 32: 32, 64: 32, 128: 32, 256: 32}
+DFE_CMA_SHIFT  = {16: 4, 32: 6, 64: 8, 128: 10, 256: 12}
+
+# limit of the soft DFE line, the largest point radius in 1/16 grid unit
+LINE_LIMIT     = {16: 68, 32: 93, 64: 158, 128: 209, 256: 339}
 
 # =============================================================================
 # Carrier detector, aid and offload
@@ -490,6 +505,10 @@ def jump_trace_add(trace, symbol, y, decision, phase_error, active):
     trace.append((symbol, y, decision, phase_error, active))
 
 
+def rate_preset(table, rs):
+    return table[min(table, key=lambda rate: abs(np.log(rate / rs)))]
+
+
 def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=None,
             jump_rule=None):
     """Demodulate one channel; returns soft symbols and decisions on the odd grid.
@@ -509,9 +528,16 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=
     mf_line = DelayLine(MF_TAPS)
     ffe_line = DelayLine(FFE_TAPS)
     dfe_line = DelayLine(DFE_TAPS)
+    main_tap = FFE_TAPS - 1 - rate_preset(MAIN_TAP, rs)
+    offload_shift = rate_preset(OFFLOAD_SHIFT, rs)
     ffe = np.zeros(FFE_TAPS, dtype=complex)
-    ffe[FFE_TAPS - 1 - FFE_MAIN] = 1.0
+    ffe[main_tap] = 1.0
     dfe = np.zeros(DFE_TAPS, dtype=complex)
+
+    # DFE limits and CMA step in the receiver's unit-power scale
+    line_limit = LINE_LIMIT[order] / 16.0 / slicer.scale
+    dfe_limit = DFE_LIMIT[order] / 256.0
+    dfe_cma_mu = 2.0 ** -(DFE_CMA_SHIFT[order] + 14) * slicer.scale ** 4
 
     timing_kp, timing_ki = TIMING_KP, TIMING_KI
     time = 2.0
@@ -618,15 +644,14 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=
         if not freeze:
             gain += AGC_MU * gain * (1.0 - abs(on) ** 2)
 
-        # FFE, derotation and DFE
+        # FFE and DFE ahead of the derotator
         ffe_line.push(mid)
         ffe_line.push(on)
         line = ffe_line.view()
-        z = complex(np.dot(ffe, line))
         rotor = complex(np.cos(theta), -np.sin(theta))
         if acquire:
             lms = state in ("TRACK", "LOCKED") or (state == "WARM" and timer >= WARM_FD)
-            feedback = state in ("LOCKED", "WARM") or (state == "TRACK" and timer >= TRACK_DFE)
+            feedback = state in ("ACQUIRE", "TRACK", "LOCKED", "WARM")
             cma = state == "ACQUIRE"
             decision_directed = lms
             if state == "TRACK" and timer == GEAR_SYMBOLS:
@@ -635,7 +660,7 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=
         else:
             tracking = symbol >= PHASE_START
             lms = symbol >= CMA_SYMBOLS
-            feedback = symbol >= CMA_SYMBOLS + DFE_DELAY
+            feedback = True
             if symbol == PHASE_START:
                 theta = initial_phase(np.array(soft[-PHASE_START // 2:]), slicer)
                 rotor = complex(np.cos(theta), -np.sin(theta))
@@ -645,7 +670,9 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=
             if symbol == CMA_SYMBOLS + GEAR_SYMBOLS:
                 mu_ffe *= GEAR_FACTOR
                 mu_dfe *= GEAR_FACTOR
-        y = z * rotor + (complex(np.dot(dfe, dfe_line.view())) if feedback else 0.0)
+        back = dfe_line.view()
+        z = complex(np.dot(ffe, line)) + (complex(np.dot(dfe, back)) if feedback else 0.0)
+        y = z * rotor
         decision = slicer(y)
 
         if acquire:
@@ -673,7 +700,7 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=
                 coarse += rate
                 theta += phase_integral
             else:
-                delta = phase_integral / 2.0 ** OFFLOAD_SHIFT
+                delta = phase_integral / 2.0 ** offload_shift
                 phase_integral -= delta
                 coarse += delta / (2.0 * np.pi)
                 # The detector frequency is too noisy at 128 and 256 to hand
@@ -710,18 +737,29 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=
                 phase_integral += PHASE_KI * phase_error
                 theta += PHASE_KP * phase_error + phase_integral
 
+        # LMS on the slicer error turned back, CMA on z
+        error = (y - decision) * rotor.conjugate()
         if freeze:
             pass
         elif lms:
-            error = y - decision
-            ffe -= mu_ffe * (error / rotor) * line.conjugate()
+            ffe -= mu_ffe * error * line.conjugate()
             if feedback:
-                dfe -= mu_dfe * error * dfe_line.view().conjugate()
+                dfe -= mu_dfe * error * back.conjugate()
         elif not acquire or cma:
-            # CMA on the FFE output before derotation
-            cma_mu = CMA_MU * (CMA_GEAR if acquire and timer >= CMA_GEAR_SYMBOLS else 1.0)
-            ffe -= cma_mu * z * (abs(z) ** 2 - slicer.r2) * line.conjugate()
-        dfe_line.push(decision)
+            gear = CMA_GEAR if acquire and timer >= CMA_GEAR_SYMBOLS else 1.0
+            cma_error = z * (abs(z) ** 2 - slicer.r2)
+            ffe -= gear * CMA_MU * cma_error * line.conjugate()
+            if feedback:
+                dfe -= gear * dfe_cma_mu * cma_error * back.conjugate()
+                dfe = (np.clip(dfe.real, -dfe_limit, dfe_limit)
+                       + 1j * np.clip(dfe.imag, -dfe_limit, dfe_limit))
+
+        # DFE line: the decision turned back under LMS, else z held to the outer radius
+        if lms:
+            dfe_line.push(z - error)
+        else:
+            dfe_line.push(complex(np.clip(z.real, -line_limit, line_limit),
+                                  np.clip(z.imag, -line_limit, line_limit)))
 
         if acquire:
             # short error, MER window and the sequencer
@@ -773,8 +811,9 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=
                 if state == "COLD":
                     # context init; the sweep keeps its position
                     ffe[:] = 0.0
-                    ffe[FFE_TAPS - 1 - FFE_MAIN] = 1.0
+                    ffe[main_tap] = 1.0
                     dfe[:] = 0.0
+                    dfe_line = DelayLine(DFE_TAPS)
                     timing_kp, timing_ki = TIMING_KP, TIMING_KI
                     timing_integral = 0.0
                     gain = 1.0
