@@ -382,9 +382,9 @@ module tqm_eq_tb;
       sh  = sh + 1;
       shd = shd + 1;
     end
-    sh  = sh > 31 ? 31 : sh;
-    shd = shd > 31 ? 31 : shd;
-    lim = longint'(s.cfg.mode.dfe_limit) <<< 12;
+    sh   = sh > 31 ? 31 : sh;
+    shd  = shd > 31 ? 31 : shd;
+    lim  = longint'(s.cfg.mode.dfe_limit) <<< 12;
     nrow = row;
     if (apply_ffe) begin
       n_upd++;
@@ -404,7 +404,8 @@ module tqm_eq_tb;
         nrow.bq[k] = clamp_count(row.bq[k] - rnd(gq, shd), 24, hi, lo);
         // tap limit of blind adaptation, outside coef_sat
         if (st.upd_mode == 1) begin
-          if (limit(nrow.bi[k], lim) != nrow.bi[k] || limit(nrow.bq[k], lim) != nrow.bq[k]) n_limit++;
+          if (limit(nrow.bi[k], lim) != nrow.bi[k] || limit(nrow.bq[k], lim) != nrow.bq[k])
+            n_limit++;
           nrow.bi[k] = limit(nrow.bi[k], lim);
           nrow.bq[k] = limit(nrow.bq[k], lim);
         end
@@ -546,7 +547,8 @@ module tqm_eq_tb;
     s.cfg.adapt.mu_cma_shift = rand_shift();
     s.cfg.adapt.mu_dfe_shift = rand_shift();
     s.cfg.mode.dfe_cma_shift = rand_shift();
-    s.cfg.mode.dfe_limit = 8'($urandom_range(0, 3) == 0 ? $urandom_range(0, 2) * 127 : $urandom_range(0, 255));
+    s.cfg.mode.dfe_limit =
+        8'($urandom_range(0, 3) == 0 ? $urandom_range(0, 2) * 127 : $urandom_range(0, 255));
     if (s.init) ref_seq[ch] = '0;
     s.seq = ref_seq[ch];
     ref_seq[ch]++;
@@ -781,7 +783,8 @@ module tqm_eq_tb;
     $display("slots %0d, COEF writes checked %0d, init %0d, restore %0d, updates %0d", issued,
              checked, n_init, n_restore, n_upd);
     $display("saturating slots %0d, clamps high %0d, low %0d", n_sat, n_sat_hi, n_sat_lo);
-    $display("blind DFE updates %0d, tap limits %0d, line entries at K_q %0d", n_upd_cma, n_limit, n_kq);
+    $display("blind DFE updates %0d, tap limits %0d, line entries at K_q %0d", n_upd_cma, n_limit,
+             n_kq);
     if (checked != issued) begin
       errors++;
       $error("%0d slots issued but %0d checked", issued, checked);
