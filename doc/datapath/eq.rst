@@ -393,7 +393,6 @@ scaled pair         29     ``mid`` and ``on``
 EQ line write       31     x(n) and a-line(n)
 COEF write          32     c(n) and b(n)
 eqout               39     z'
-slc                 45     decision of the slot
 metrics             48     cma_cost, tap_energy, coef_sat
 err                 49     ``err.ffe``
 EQ write            51     the other fields of the Stored Errors section
@@ -432,7 +431,6 @@ Port              Type                  Use
 ``seg_coef``      ``tqm_seg_if.unit``   COEF live row, ``CoefRowW`` bits
 ``scaled``        ``tqm_pair_if.dst``   AGC output pair
 ``gate``          ``tqm_gate_if.dst``   freeze of the slot
-``slc``           ``tqm_slc_if.dst``    decision of the slot
 ``err``           ``tqm_err_if.dst``    slicer error in the equalizer domain
 ``eqout``         ``tqm_eqout_if.src``  equalizer output z'
 ``met``           ``tqm_met_if.eq``     metrics

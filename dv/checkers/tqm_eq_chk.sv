@@ -18,7 +18,6 @@ module tqm_eq_chk
     input logic                        coef_wr_valid,
     input logic                        pair_valid,
     input logic                        gate_valid,
-    input logic                        slc_valid,
     input logic                        err_valid,
     input logic                        eqout_valid,
     input cplx_t                       eqout_ffe,
@@ -77,8 +76,6 @@ module tqm_eq_chk
   assert property (live[TGate] |-> gate_valid);
   a_pair :
   assert property (live[TAgcOut] |-> pair_valid);
-  a_slc :
-  assert property (live[TSlc] |-> slc_valid);
   a_err :
   assert property (live[TErr] |-> err_valid);
   a_eq_wr :
@@ -125,7 +122,6 @@ bind tqm_eq tqm_eq_chk u_eq_chk (
     .coef_wr_valid   (seg_coef.wr_valid),
     .pair_valid      (scaled.valid),
     .gate_valid      (gate.valid),
-    .slc_valid       (slc.valid),
     .err_valid       (err.valid),
     .eqout_valid     (eqout.valid),
     .eqout_ffe       (eqout.ffe),

@@ -14,7 +14,6 @@ module tqm_eq
           tqm_seg_if.unit  seg_coef,
           tqm_pair_if.dst  scaled,
           tqm_gate_if.dst  gate,
-          tqm_slc_if.dst   slc,
           tqm_err_if.dst   err,
           tqm_eqout_if.src eqout,
           tqm_met_if.eq    met

@@ -220,7 +220,6 @@ module tqm_top
       .seg_coef   (seg_coef.unit),
       .scaled     (scaled_link.dst),
       .gate       (gate_link.dst),
-      .slc        (slc_link.dst),
       .err        (err_link.dst),
       .eqout      (eqout_link.src),
       .met        (met_link.eq)

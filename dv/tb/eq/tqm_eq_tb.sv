@@ -24,7 +24,6 @@ module tqm_eq_tb;
   tqm_seg_if #(.Width(CoefRowW)) seg_coef ();
   tqm_pair_if scaled ();
   tqm_gate_if gate ();
-  tqm_slc_if slc ();
   tqm_err_if err ();
   tqm_eqout_if eqout ();
   tqm_met_if met ();
@@ -38,7 +37,6 @@ module tqm_eq_tb;
       .seg_coef   (seg_coef.unit),
       .scaled     (scaled.dst),
       .gate       (gate.dst),
-      .slc        (slc.dst),
       .err        (err.dst),
       .eqout      (eqout.src),
       .met        (met.eq)
@@ -207,10 +205,6 @@ module tqm_eq_tb;
     endcase
   endfunction
 
-  function automatic longint rand_dec();
-    return 2 * longint'($urandom_range(0, 15)) - 15;
-  endfunction
-
   // DFE line entry, often at the 10-bit limits
   function automatic longint rand_entry();
     case ($urandom_range(
@@ -273,7 +267,6 @@ module tqm_eq_tb;
     slot_t       desc;
     pair_t       pair;
     gate_t       gate;
-    dec_t        dec;
     cplx_t       err_ffe;
     coef_row_t   exp_coef;
     eq_ctx_t     exp_ctx;
@@ -294,7 +287,6 @@ module tqm_eq_tb;
     r.desc       = '0;
     r.pair       = '0;
     r.gate       = '0;
-    r.dec        = '0;
     r.err_ffe    = '0;
     r.exp_coef   = '0;
     r.exp_ctx    = '0;
@@ -671,8 +663,6 @@ module tqm_eq_tb;
     r.pair.mid    = rand_cplx();
     r.gate        = gate_t'($urandom_range(0, 7));
     r.gate.freeze = $urandom_range(0, 3) == 0;
-    r.dec.i       = DecW'(rand_dec());
-    r.dec.q       = DecW'(rand_dec());
     r.err_ffe     = rand_cplx();
     model_slot(r);
     ring[ring_index(t)] = r;
@@ -696,8 +686,6 @@ module tqm_eq_tb;
     scaled.pair          <= 'x;
     gate.valid           <= 1'b0;
     gate.gate            <= 'x;
-    slc.valid            <= 1'b0;
-    slc.res              <= 'x;
     err.valid            <= 1'b0;
     err.ffe              <= 'x;
 
@@ -724,11 +712,6 @@ module tqm_eq_tb;
     if (slot_at(t, TAgcOut, r)) begin
       scaled.valid <= 1'b1;
       scaled.pair  <= r.pair;
-    end
-    if (slot_at(t, TSlc, r)) begin
-      slc.valid   <= 1'b1;
-      slc.res     <= '0;
-      slc.res.dec <= r.dec;
     end
     if (slot_at(t, TErr, r)) begin
       err.valid <= 1'b1;
