@@ -163,7 +163,7 @@ Block       Start     ``clear``                  ``hold``
 ==========  ========  =========================  ============================
 fd          TY        ``init`` or not CAR_FD     ``gate.freeze``
 jump        TSlc + 2  ``init`` or not LOCKED     ``gate.freeze``
-sweep       TCarRd+1  none                       none
+sweep       TGate+1   none                       ``gate.freeze``
 ==========  ========  =========================  ============================
 
 The frequency detector takes y and the ``fd`` state read at TCarRd, and the
@@ -356,7 +356,8 @@ The outputs to the other units are the following:
 ``met.fd_lock``, ``met.phase_jump`` and ``met.phase_dir`` therefore describe
 the channel's previous symbol, one symbol later than the detectors raise them.
 ``met.sweep_expired`` describes the slot itself, because the sweep control
-finishes at TCarRd + 6.
+finishes at TGate + 6. The sweep starts after TGate because a frozen symbol
+keeps its dwell count.
 
 Loop Presets
 ~~~~~~~~~~~~

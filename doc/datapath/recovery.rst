@@ -310,12 +310,14 @@ Update
 ^^^^^^
 
 The block takes the channel, the sequencer state of the symbol
-(``slot.mode.state``), ``fd_lock`` and the sweep configuration. With the
+(``slot.mode.state``), ``fd_lock``, ``hold`` = ``gate.freeze`` of the slot
+and the sweep configuration. With the
 entry of the channel read at the input, the update is:
 
 * ``good`` is set when the state is LOCKED.
-* In ACQUIRE, ``seen`` is set when ``fd_lock`` is high, and
-  D' = D + 1 with ``fd_lock`` high and D' = D + 2 with it low. D is kept in
+* In ACQUIRE on a symbol that is not frozen (``hold`` low), ``seen`` is
+  set when ``fd_lock`` is high, and D' = D + 1 with ``fd_lock`` high and
+  D' = D + 2 with it low. D and ``seen`` are kept on a frozen symbol and in
   every other state.
 * The block reports ``expired`` = (state is ACQUIRE and ``dwell`` is not 0
   and D' >= 32 ``dwell``), and the sequencer then leads ACQUIRE to COLD.
@@ -323,8 +325,8 @@ entry of the channel read at the input, the update is:
   The state is that of the symbol, so the advance falls in the COLD slot
   itself and not in the slot that decides on COLD.
 
-A position is therefore left after 16 ``dwell`` symbols of acquisition
-without ``fd_lock``, or after at most 32 ``dwell`` symbols with it, and
+A position is therefore left after 16 ``dwell`` unfrozen symbols of
+acquisition without ``fd_lock``, or after at most 32 ``dwell`` with it, and
 always through COLD, so the next position starts with the coarse frequency
 and the loop integrator at 0. Without that context init, the frequency the
 aid had reached at one position (up to a quarter cycle at a false lock)
@@ -717,11 +719,19 @@ With ``max_len`` = 0 the freeze never ends on its count, and ``frozen``
 saturates at 4095. In the reseed slot only the impulse is suppressed, and
 the gain control still reports ``gate.loss``. A level step would otherwise
 hold the channel frozen forever, because the
-long average never moves during a freeze. The timers of the sequencer run
-through a freeze. The defaults are ``hangover`` = 48 symbols (the matched
+long average never moves during a freeze. The defaults are ``hangover`` =
+48 symbols (the matched
 filter, FFE and DFE spans) and ``max_len`` = 1024 symbols, which bridges a
 100 us burst at 7 MBd (700 symbols) plus the hangover, and ends the freeze
 of a level step within 1 ms at 1 MBd.
+
+A frozen symbol is an erasure, and nothing that measures the channel counts
+it. The slicer leaves it out of the short error average and the MER window,
+so a window closes only after 1,024 unfrozen symbols. The sequencer count
+``timer`` and the dwell count of the sweep control pause on it, so a burst
+cannot time out a TRACK or WARM attempt, move the hand-over or the step
+changes, or expire the dwell of the right sweep position. The longest
+freeze bounds each pause to ``max_len`` symbols.
 
 The loops coast through a freeze on their integrators. The timing NCO runs
 at the frequency of its integrator without the proportional term (timing
@@ -870,7 +880,7 @@ Port               Direction  Type                           Block
 ``y``              in         ``cplx_t``                     fd
 ``qam``            in         ``qam_e``                      fd
 ``clear``          in         logic                          fd, jump
-``hold``           in         logic                          fd, jump
+``hold``           in         logic                          fd, jump, sweep
 ``out_valid``      out        logic                          all
 ``state_out``      out        ``fd_state_t``                 fd
 ``fd_err``         out        signed 16                      fd

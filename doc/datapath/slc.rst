@@ -114,7 +114,8 @@ and then accumulates its own symbol when it is not frozen:
 S' cannot overflow, because 1,024 m stays below 2^32. When close is set the
 slot reports ``mer_new`` = 1 and the new MER, which also replaces the stored
 one. Otherwise ``mer_new`` = 0 and ``mer_db`` repeats the stored value. A
-frozen slot still closes a full window.
+frozen slot still closes a full window, and every window holds exactly 1,024
+unfrozen symbols however many frozen ones fall within it.
 
 MER Computation
 ~~~~~~~~~~~~~~~

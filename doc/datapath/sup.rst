@@ -45,7 +45,7 @@ reset values are used instead.
 ==========  ==================  ===========================================  ======
 Field       Format              Meaning                                      Reset
 ==========  ==================  ===========================================  ======
-``timer``   unsigned 24         symbols spent in ACQUIRE, TRACK or WARM      0
+``timer``   unsigned 24         unfrozen symbols in ACQUIRE, TRACK or WARM   0
 ``hold``    unsigned 8          freeze hangover count H                      0
 ``div``     unsigned 9          consecutive diverged symbols                 0
 ``frozen``  unsigned 12         consecutive symbols with ``gate.freeze``     0
@@ -68,8 +68,9 @@ channel's bit of ``csr.enable`` sampled at ``TSupWr``. ``band`` is the
 context bit of the Band-Edge Check in the Recovery chapter, formed from the
 metrics of the channel's previous symbol.
 
-The new count is t = ``timer`` + 1, saturated at 2^24 - 1, and every test
-of a count uses t. All comparisons are unsigned. A window is a symbol with
+A symbol is frozen when ``gate.freeze`` of its slot is high. The new count
+is t = ``timer`` + 1, saturated at 2^24 - 1, on a symbol that is not frozen,
+and t = ``timer`` on a frozen one. Every test of a count uses t. All comparisons are unsigned. A window is a symbol with
 ``mer_new`` set, and a window reaches the lock MER when ``mer_db`` >=
 ``lock_mer``. The following table gives the exits of each state s in
 order of precedence. The first row that holds gives the next state s', and
@@ -108,9 +109,11 @@ and restarts from 0 in OFF and COLD, on a disabled channel and on
 
 ``timer`` is written back as t while the state stays ACQUIRE, TRACK or
 WARM, and as 0 on every change of state and in OFF, LOCKED and COLD. The
-count advances in frozen slots as in any other, and its saturation means
-that a channel without a timeout or a sweep dwell never falls back below
-the counts of the table.
+count therefore pauses on every frozen symbol, so a burst neither times out
+a TRACK or WARM attempt nor moves the step changes of the table, and each
+pause is bounded by ``cfg.freeze.max_len``. Its saturation means that a
+channel without a timeout or a sweep dwell never falls back below the
+counts of the table.
 
 A channel that enters TRACK with a rotated or unconverged output settles in
 a false decision-directed equilibrium at the MER of an output without phase
