@@ -93,7 +93,7 @@ void Carrier::start(const Slot &slot, bool freeze)
     fd_lock_ = ctx_.fd.locked();
 
     // Sweep step with the detector lock of the channel's previous symbol
-    sweep_off_ = sweep_.update(slot.mode.state, fd_lock_, *slot.cfg);
+    sweep_off_ = sweep_.update(slot.mode.state, fd_lock_, freeze, *slot.cfg);
 
     // Frequency offload
     const int shift = (int)field(slot.cfg->words[CFG_ADAPT], 28, 24);

@@ -71,6 +71,7 @@ constexpr int64_t kTapEnergyLow      = 256;
 constexpr int64_t kCmaCostHigh       = 16384;
 constexpr int64_t kDivMax            = 511;      // 9-bit div field
 constexpr int64_t kFrozenMax         = 4095;     // 12-bit frozen field
+constexpr int64_t kTimerMax          = 0xFFFFFF; // 24-bit timer field
 
 // -----------------------------------------------------------------------------
 // Frequency detector

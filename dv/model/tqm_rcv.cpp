@@ -77,7 +77,7 @@ FdOutput fd_update(FdState &state, const cplx &y, int code, bool clear, bool hol
 // -----------------------------------------------------------------------------
 // Sweep control
 // -----------------------------------------------------------------------------
-int64_t SweepControl::update(int state, bool fd_lock, const ChannelConfig &config)
+int64_t SweepControl::update(int state, bool fd_lock, bool hold, const ChannelConfig &config)
 {
     const int64_t range = field(config.words[CFG_SWEEP_RANGE], 15, 0);
     const int64_t step = field(config.words[CFG_SWEEP_RANGE], 31, 16);
@@ -88,7 +88,7 @@ int64_t SweepControl::update(int state, bool fd_lock, const ChannelConfig &confi
     const bool acquire = state == SUP_ACQUIRE;
     if (state == SUP_LOCKED)
         e.good = true;
-    if (acquire) {
+    if (acquire && !hold) {
         e.seen = e.seen || fd_lock;
         e.count = std::min(e.count + (fd_lock ? kSweepStepLocked : kSweepStepUnlocked), kSweepCountMax);
     }

@@ -55,7 +55,7 @@ public:
     void restart() { entry_ = SweepEntry(); }
 
     // Entry update of one symbol; returns sweep_off at 2^-24 cycles per sample.
-    int64_t update(int state, bool fd_lock, const ChannelConfig &config);
+    int64_t update(int state, bool fd_lock, bool hold, const ChannelConfig &config);
 
     const SweepEntry &entry() const { return entry_; }
 

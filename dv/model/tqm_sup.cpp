@@ -88,7 +88,7 @@ int Sequencer::decide(int s, const Slot &slot, const SupInputs &in, bool diverge
 
     const SlcMetrics &m = in.slc;
     const bool window_locks = m.mer_new && (uint64_t)m.mer_db >= (uint64_t)lock_mer;
-    const int64_t timer = ctx_.timer + 1;
+    const int64_t timer = in.gate.freeze ? ctx_.timer : std::min(ctx_.timer + 1, kTimerMax);
     const bool timed_out = track_timeout != 0 && timer >= kTimeoutUnit * track_timeout;
     int next = s;
 
