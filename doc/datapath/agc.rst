@@ -2,9 +2,9 @@ Gain Control
 ------------
 
 The gain control unit (``tqm_agc``) does two jobs for each symbol of a
-channel. Ahead of the matched filter it measures the power of the on-time
-interpolant, keeps a short and a long average of it, and raises the impulse
-and signal-loss flags that gate every update of the slot. Behind the matched
+channel. Ahead of the matched filter it measures the power of the
+interpolant pair, keeps a short and a long average of the on-time power, and
+raises the impulse and signal-loss flags that gate every update of the slot. Behind the matched
 filter it scales both samples of the pair by the channel gain and moves the
 gain so that the on-time output power settles at the constellation target
 Es 2^18. The gain loop is fast enough to follow 120 Hz hum.
@@ -40,14 +40,16 @@ most significant bit down, 147 bits in all (``AgcCtxW``).
 Power Detection
 ~~~~~~~~~~~~~~~
 
-The detector works on the on-time interpolant z_on of the pair received at
-``TInterp``. The mid interpolant is not used. With the constants
-ShortShift = 2 and LongShift = 8 the unit forms
+The detector works on the interpolant pair (z_mid, z_on) received at
+``TInterp``. With the constants ShortShift = 2 and LongShift = 8 the unit
+forms
 
 * p = mag2(z_on) (exact, at most 2^31)
+* q = max(mag2(z_mid), mag2(z_on)), the larger power of the pair
 * Ps' = Ps + asr(p - Ps, 2)
 * A = (``armed`` = 1024)
-* impulse = A and Ps' > Pl 2^imp and ``slot.mode.reseed`` is low
+* impulse = A and (Ps' > Pl 2^imp or q > Pl 2^imp) and ``slot.mode.reseed``
+  is low
 * loss = A and 16 Ps' < Pl
 * freeze = ``slot.mode.freeze`` or impulse
 
@@ -64,7 +66,32 @@ replaces it with the short average:
 * Pl' = Pl when freeze is high
 
 The short average always moves, so an impulse flag clears as soon as the
-burst has passed. The symbol counter counts every slot,
+burst has passed.
+
+The test on q freezes the first symbol whose pair a burst reaches at the
+threshold, where the short average needs up to six symbols to cross it. The
+matched filter and the FFE delay a burst by several symbols on its way to
+the gain error, the timing and carrier detectors and the equalizer error,
+so those updates are held before the burst reaches them. Only the long
+average and the band-edge powers, which work on the pair, see the rise of a
+burst below the threshold. The lead was settled on the bit-exact model
+(``make model-burst``), with bursts of 20, 12 and 10 dB at 16-, 64- and
+256-QAM and 1 and 7 MBd, each run against a twin without the burst. The
+following table gives the sums over the 18 bursts.
+
+==========================================  ==============  ==============
+Measure                                     Ps' alone       Ps' or q
+==========================================  ==============  ==============
+Bursts that raise no impulse                3               0
+Unfrozen symbols whose y the burst reached  23              9
+Unfrozen symbols with a burst part at the   64              19
+pair at or above the long average
+==========================================  ==============  ==============
+
+The 9 symbols of the right column fall in the bursts of 10 and 12 dB at
+16-QAM, whose pair stays below the threshold for a few symbols. No impulse
+was raised on the clean channels of the twins, ``hum_ci``,
+``ser_qam16_2p86``, ``cable_cl2`` and ``phase_jump_fa`` with either test. The symbol counter counts every slot,
 ``armed``' = min(``armed`` + 1, 1024), so detection is armed from the
 1,025th symbol after init on. The unit drives ``gate.freeze``,
 ``gate.impulse`` and ``gate.loss`` with ``gate.valid`` at ``TGate``.
@@ -187,9 +214,10 @@ Cycle   Step
 ======  ================================================================
 13      context data, reset values on ``init``
 14      impulse threshold min(Pl 2^imp, 2^32 - 1)
-19      on-time interpolant squared, z_on +- j z_mid
-20      p, band-edge components squared
-21      p - Ps and p - Pl, band-edge powers rounded
+19      both interpolants squared, z_on +- j z_mid
+20      p and mag2(z_mid), band-edge components squared
+21      p - Ps and p - Pl, q against the threshold, band-edge powers
+        rounded
 22      Ps' and the updated Pl, band-edge differences
 23      impulse, loss and freeze, updated Bhi and Blo
 24      gate out, Pl', Bhi', Blo' and the count
