@@ -61,7 +61,7 @@ $(TOP_SIM_DIR)/%/sim: $(TOP_FILELISTS)/%.f $(TOP_SOURCES) $(TOP_HEADERS) $(wildc
 $(TOP_DIR)/model_run: dv/harness/tqm_model_run.cpp $(TOP_SOURCES) $(TOP_HEADERS)
 	@mkdir -p $(TOP_DIR)
 	$(CXX) -O2 -std=c++17 -Idv/model -Idv/harness -o $@ dv/harness/tqm_model_run.cpp \
-	  dv/harness/tqm_program.cpp dv/harness/tqm_measure.cpp dv/harness/tqm_stimulus.cpp \
+	  dv/harness/tqm_program.cpp dv/harness/tqm_measure.cpp dv/harness/tqm_stimulus.cpp dv/harness/tqm_held.cpp \
 	  $(TOP_MODEL_SRC)
 
 # Long recovery cases on the model alone, with the harness's programming of
@@ -80,6 +80,18 @@ model-long: $(TOP_DIR)/model_run $(MODEL_LONG:%=$(TOP_STIM_DIR)/%/manifest.txt)
 	  $(TOP_DIR)/model_run $(TOP_STIM_DIR)/$$case --settle 20000 \
 	    $(if $(MODEL_LONG_SWEEP),$$(case " $(MODEL_LONG_SWEEP) " in *" $$case "*) echo --sweep 1;; esac)) \
 	    || exit 1; \
+	done
+
+# Lead of the impulse freeze: each burst case against its twin with the bursts
+# far below the noise. Outside CI.
+MODEL_BURST := burst_lead7 burst_lead1
+
+.PHONY: model-burst
+model-burst: $(TOP_DIR)/model_run $(foreach case,$(MODEL_BURST),$(TOP_STIM_DIR)/$(case)/manifest.txt \
+                                                                 $(TOP_STIM_DIR)/$(case)_quiet/manifest.txt)
+	@for case in $(MODEL_BURST); do \
+	  echo "== $$case"; \
+	  $(TOP_DIR)/model_run $(TOP_STIM_DIR)/$$case --twin $(TOP_STIM_DIR)/$${case}_quiet || exit 1; \
 	done
 
 $(TOP_STIM_DIR)/%/manifest.txt: $(TOP_CASE_DIR)/%.toml dv/stim/tqm_stim.py

@@ -19,6 +19,7 @@
 #include "tqm_bench.h"
 #include "tqm_channel.h"
 #include "tqm_const.h"
+#include "tqm_held.h"
 #include "tqm_measure.h"
 #include "tqm_mf.h"
 #include "tqm_program.h"
@@ -67,6 +68,7 @@ struct Options {
     long loss_within = 0;                // loss of lock after a dropout
     long relock_within = 0;              // back to LOCKED after that loss
     bool erasures = false;               // ERASURE over every 20 dB burst
+    bool held_state = false;             // frozen slots hold the model's loop, gain and tap state
     long jump_window = 0;                // PHASE_JUMP after a listed jump
     std::vector<std::string> counts;     // counter bounds such as COLD:1: or WARM::0
     int diverge_from = -1;               // state that a divergence must leave, -1 for no check
@@ -85,7 +87,8 @@ static void usage()
             "           [--probe CHANNEL] [--offload-shift N] [--mu-shift N] [--no-save]\n"
             "           [--watchdog N] [--ready-end CYCLE --expect-drops [--drop-clears N]]\n"
             "           [--lock-within N] [--lock-bound C=N] [--never-lock] [--stay-locked]\n"
-            "           [--loss-within N --relock-within N] [--erasures] [--phase-jumps WINDOW]\n"
+            "           [--loss-within N --relock-within N] [--erasures] [--held-state]\n"
+            "           [--phase-jumps WINDOW]\n"
             "           [--count NAME:MIN:MAX] [--mer-pair C=R --max-mer-cost DB]\n"
             "           [--diverge-from STATE] [--cold-from STATE]\n"
             "           [--scenario NAME]\n"
@@ -114,7 +117,7 @@ static Options parse(int argc, char **argv)
             continue;
         const bool flag = arg == "--measure" || arg == "--skip-cross" || arg == "--keep-going" ||
                           arg == "--expect-drops" || arg == "--never-lock" || arg == "--stay-locked" ||
-                          arg == "--erasures" || arg == "--no-save";
+                          arg == "--erasures" || arg == "--no-save" || arg == "--held-state";
         if (k + 1 >= argc && !flag)
             throw std::runtime_error("missing value for " + arg);
         if (arg == "--stim")              options.stim = argv[++k];
@@ -144,6 +147,7 @@ static Options parse(int argc, char **argv)
         else if (arg == "--loss-within")  options.loss_within = std::stol(argv[++k]);
         else if (arg == "--relock-within") options.relock_within = std::stol(argv[++k]);
         else if (arg == "--erasures")     options.erasures = true;
+        else if (arg == "--held-state")   options.held_state = true;
         else if (arg == "--phase-jumps")  options.jump_window = std::stol(argv[++k]);
         else if (arg == "--count")        options.counts.push_back(argv[++k]);
         else if (arg == "--diverge-from") options.diverge_from = state_code(argv[++k]);
@@ -251,6 +255,8 @@ private:
     StimCase stim_;
     std::vector<ChannelConfig> configs_;
     std::vector<std::unique_ptr<Channel>> models_;
+
+    std::vector<HeldCheck> held_;         // frozen slots of the model, per DUT channel
     std::vector<std::vector<long>> due_;   // per DUT channel, samples each beat needs
     std::vector<uint64_t> waiting_;
     int rotate_ = 0;
@@ -390,6 +396,7 @@ void Run::start_streams()
 {
     models_.clear();
     models_.resize(16);
+    held_.assign(16, HeldCheck());
     due_.assign(16, {});
     waiting_.assign(16, 0);
     const uint64_t base = bench_.now() + 1;
@@ -412,6 +419,8 @@ void Run::start_streams()
                 expected.push_back(beat.pack());
                 due_[c].push_back(k + 1);
             }
+            if (options_.held_state && !beats.empty())
+                held_[c].step(*models_[c], (long)expected.size() - 1);
         }
         scoreboard_.expect(c, std::move(expected));
 
@@ -982,6 +991,19 @@ bool Run::judge_targets()
                 if (burst.value >= 20.0 && (erased == 0 || missing > 0 || at >= (long)beats.size()))
                     ok = target_missed(text);
             }
+
+        // Frozen slots hold the model's state. The design's state follows
+        // through the beat scoreboard, which compares every beat.
+        if (options_.held_state) {
+            const HeldCheck &check = held_[c];
+            snprintf(text, sizeof text,
+                     "held state channel %d: %ld frozen slots checked, %ld words changed, first at symbol %ld (%s)",
+                     channel.index, check.slots, check.changed, check.first_symbol,
+                     check.first_word.empty() ? "none" : check.first_word.c_str());
+            printf("%s\n", text);
+            if (check.slots == 0 || check.changed > 0)
+                ok = target_missed(text);
+        }
 
         // Phase jumps: each must be reported with its direction, and every
         // other report counts as a false alarm.

@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "tqm_channel.h"
+#include "tqm_held.h"
 #include "tqm_measure.h"
 #include "tqm_mf.h"
 #include "tqm_program.h"
@@ -34,6 +35,7 @@ struct Options {
     int car_preset = 1;             // w_n T = 0.01, 0.015, 0.03 or 0.15
     int offload_shift = -1;
     bool sweep = false;             // default sweep in place of the harness's off
+    std::string twin;               // same case with its bursts made negligible
     std::vector<std::pair<int, uint32_t>> overrides;
 };
 
@@ -73,6 +75,7 @@ static Options parse(int argc, char **argv)
         else if (arg == "--car-preset")       options.car_preset = std::stoi(value);
         else if (arg == "--offload-shift")    options.offload_shift = std::stoi(value);
         else if (arg == "--sweep")            options.sweep = std::stoi(value) != 0;
+        else if (arg == "--twin")             options.twin = value;
         else if (arg == "--set") {
             const size_t equals = value.find('=');
             if (equals == std::string::npos)
@@ -88,7 +91,7 @@ static Options parse(int argc, char **argv)
             "usage: model_run STIM_DIR [--settle N] [--samples N] [--channel C]... [--trace C]\n"
             "       [--tim-kp-add N] [--tim-ki-gap N] [--tim-lock-kp-add N] [--tim-lock-ki-gap N]\n"
             "       [--mu-add N] [--car-preset 0|1|2|3] [--offload-shift N] [--sweep 0|1]\n"
-            "       [--set WORD=VALUE]...");
+            "       [--set WORD=VALUE]... [--twin STIM_DIR]");
     return options;
 }
 
@@ -152,6 +155,90 @@ static std::string state_changes(const std::vector<ChannelStatus> &history)
     return text;
 }
 
+// -----------------------------------------------------------------------------
+// Burst leak against a twin run
+// -----------------------------------------------------------------------------
+// The twin stimulus is the same case with every burst far below the signal,
+// so both runs agree up to the first symbol that a burst reaches. That symbol
+// and every later one up to the freeze must be frozen: the first differing
+// beat gives the first symbol whose sample y the burst reached, and the first
+// differing held state the first update it made.
+struct Trace {
+    std::vector<Beat> beats;
+    std::vector<std::vector<HeldWord>> states;
+    std::vector<Gate> gates;
+    std::vector<cplx> mid, on;
+};
+
+static Trace run_trace(const ChannelConfig &config, const StimChannel &channel, long count)
+{
+    Trace trace;
+    Channel model(config);
+    for (long k = 0; k < count; ++k) {
+        const size_t before = trace.beats.size();
+        model.push(channel.i[k], channel.q[k], trace.beats);
+        if (trace.beats.size() > before + 1)
+            throw std::runtime_error("two symbols from one sample");
+        if (trace.beats.size() > before) {
+            trace.states.push_back(model.held_state());
+            trace.gates.push_back(model.last_gate());
+            trace.mid.push_back(model.last_mid());
+            trace.on.push_back(model.last_on());
+        }
+    }
+    return trace;
+}
+
+static bool beats_differ(const Beat &a, const Beat &b)
+{
+    return a.soft_i != b.soft_i || a.soft_q != b.soft_q || a.erasure != b.erasure;
+}
+
+static void twin_report(const ChannelConfig &config, const StimChannel &burst, const StimChannel &quiet, long count)
+{
+    const Trace a = run_trace(config, burst, count);
+    const Trace b = run_trace(config, quiet, std::min<long>(count, quiet.nsamples));
+    const long n = (long)std::min(a.beats.size(), b.beats.size());
+    long beat_at = -1, state_at = -1;
+    std::string field;
+    for (long k = 0; k < n && beat_at < 0; ++k)
+        if (beats_differ(a.beats[k], b.beats[k]))
+            beat_at = k;
+    for (long k = 0; k < n && state_at < 0; ++k)
+        for (size_t w = 0; w < a.states[k].size(); ++w)
+            if (a.states[k][w].value != b.states[k][w].value) {
+                state_at = k;
+                field = a.states[k][w].name;
+                break;
+            }
+    const long first = std::min(beat_at < 0 ? n : beat_at, state_at < 0 ? n : state_at);
+    long frozen_at = -1, frozen_run = 0;
+    for (long k = std::max(first - 64, 0L); k < (long)a.gates.size(); ++k)
+        if (a.gates[k].freeze) {
+            frozen_at = k;
+            while (k < (long)a.gates.size() && a.gates[k].freeze) {
+                ++frozen_run;
+                ++k;
+            }
+            break;
+        }
+    // Unfrozen symbols whose interpolant pair carries a burst part at or above
+    // the long average of the signal
+    long strong = 0;
+    for (long k = std::max(first - 4, 0L); k < std::min(first + 64, n) && (frozen_at < 0 || k < frozen_at); ++k) {
+        const int64_t plong = a.states[k][1].value;
+        const int64_t mid = mag2(make_cplx(a.mid[k].i - b.mid[k].i, a.mid[k].q - b.mid[k].q));
+        const int64_t on = mag2(make_cplx(a.on[k].i - b.on[k].i, a.on[k].q - b.on[k].q));
+        strong += std::max(mid, on) >= plong;
+    }
+    const long leak_beats = beat_at < 0 || frozen_at < 0 ? 0 : std::max(frozen_at - beat_at, 0L);
+    const long leak_state = state_at < 0 || frozen_at < 0 ? 0 : std::max(frozen_at - state_at, 0L);
+    printf("twin channel %2d qam %3d rs %.3e level %.0f dB: first beat %ld, first state %ld (%s), freeze %ld for "
+           "%ld, unfrozen beats %ld, unfrozen updates %ld, unfrozen strong symbols %ld\n",
+           burst.index, burst.qam, burst.rs_hz, burst.impulses.empty() ? 0.0 : burst.impulses[0].value, beat_at,
+           state_at, field.empty() ? "-" : field.c_str(), frozen_at, frozen_run, leak_beats, leak_state, strong);
+}
+
 int main(int argc, char **argv)
 {
     try {
@@ -164,6 +251,15 @@ int main(int argc, char **argv)
             ChannelConfig config = program_channel(stim, channel, true);
             adjust(config, options);
             config.bank = default_bank(config.mf_bank());
+            if (!options.twin.empty()) {
+                static const StimCase quiet = read_stimulus(options.twin);
+                const long count = options.samples > 0 && options.samples < channel.nsamples ? options.samples
+                                                                                             : channel.nsamples;
+                for (const StimChannel &other : quiet.channels)
+                    if (other.index == channel.index)
+                        twin_report(config, channel, other, count);
+                continue;
+            }
             Channel model(config);
             model.keep_history(true);
 
@@ -171,8 +267,13 @@ int main(int argc, char **argv)
             const long count = options.samples > 0 && options.samples < channel.nsamples ? options.samples
                                                                                          : channel.nsamples;
             std::vector<Beat> beats;
-            for (long k = 0; k < count; ++k)
+            HeldCheck held;
+            for (long k = 0; k < count; ++k) {
+                const size_t before = beats.size();
                 model.push(channel.i[k], channel.q[k], beats);
+                if (beats.size() > before)
+                    held.step(model, (long)beats.size() - 1);
+            }
             const double seconds =
                 std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
 
@@ -225,6 +326,8 @@ int main(int argc, char **argv)
             else
                 printf("lock channel %d qam %d carrier %+.2f%% not locked after %zu\n", channel.index, channel.qam,
                        percent, beats.size());
+            printf("  ch %2d held state: %ld frozen slots, %ld words changed, first at %ld (%s)\n", channel.index,
+                   held.slots, held.changed, held.first_symbol, held.first_word.empty() ? "none" : held.first_word.c_str());
             printf("  ch %2d first_lock %ld warm %u cold %u diverge %u impulse %u jump %u states%s\n",
                    channel.index, locked_at, status.warm, status.cold, status.diverge, status.impulse,
                    status.phase_jump, state_changes(history).c_str());

@@ -88,6 +88,8 @@ public:
     bool phase_dir() const { return jump_dir_; }
     const SweepEntry &sweep() const { return sweep_.entry(); }
 
+    const CarContext &context() const { return ctx_; }
+
 private:
     CarContext ctx_;
     const Slot *slot_ = nullptr;

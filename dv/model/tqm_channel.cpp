@@ -89,6 +89,11 @@ Beat Channel::issue()
     const cplx z_mid = tim_.interpolate(mixer_.mix(window(mid_offset), mid_offset), tim_.mid_position());
     const cplx z_on = tim_.interpolate(mixer_.mix(window(on_offset), on_offset), tim_.on_position());
     const Gate gate = agc_.detect(slot, z_mid, z_on);
+    last_gate_ = gate;
+    last_state_ = slot.mode.state;
+    last_mid_ = z_mid;
+    last_on_ = z_on;
+    last_fresh_ = slot.init || slot.restore;
 
     // Matched filter, gain and timing loop
     cplx f_mid, f_on, y_mid, y_on;
@@ -176,6 +181,49 @@ Beat Channel::issue()
     if (keep_history_)
         history_.push_back(status_);
     return beat;
+}
+
+// -----------------------------------------------------------------------------
+// Held state
+// -----------------------------------------------------------------------------
+std::vector<HeldWord> Channel::held_state() const
+{
+    std::vector<HeldWord> words;
+    const AgcContext &agc = agc_.context();
+    words.push_back({"agc.gain", agc.gain, 0});
+    words.push_back({"agc.plong", agc.plong, 0});
+    words.push_back({"agc.bhi", agc.bhi, 0});
+    words.push_back({"agc.blo", agc.blo, 0});
+    words.push_back({"tim.integ", tim_.context().integ, 0});
+
+    const CarContext &car = car_.context();
+    words.push_back({"car.slope", car.slope, 0});
+    words.push_back({"car.slope_avg1", car.slope_avg1, 0});
+    words.push_back({"car.slope_avg2", car.slope_avg2, 0});
+    words.push_back({"car.fd.freq", car.fd.freq, 0});
+    words.push_back({"car.fd.coh", car.fd.coh, 0});
+    words.push_back({"car.fd.count", car.fd.count, 0});
+    words.push_back({"car.fd.power", car.fd.power, 0});
+    words.push_back({"car.jump.mag", car.jump.mag, 0});
+    words.push_back({"car.jump.fill", car.jump.fill, 0});
+
+    for (int i = 0; i < kFfeTaps; ++i) {
+        words.push_back({"eq.ffe.i", eq_.live.ffe[i].i, 1});
+        words.push_back({"eq.ffe.q", eq_.live.ffe[i].q, 1});
+    }
+    for (int j = 0; j < kDfeTaps; ++j) {
+        words.push_back({"eq.dfe.i", eq_.live.dfe[j].i, 1});
+        words.push_back({"eq.dfe.q", eq_.live.dfe[j].q, 1});
+    }
+    words.push_back({"eq.cost", eq_.context().cost, 0});
+
+    // Group 2 may only return to 0, on a window close or a change of state.
+    const SlcContext &slc = slc_.context();
+    words.push_back({"slc.eshort", slc.eshort, 0});
+    words.push_back({"slc.sum", slc.sum, 2});
+    words.push_back({"slc.count", slc.count, 2});
+    words.push_back({"sup.timer", sup_.context().timer, 2});
+    return words;
 }
 
 }  // namespace tqm

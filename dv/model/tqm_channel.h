@@ -37,6 +37,15 @@ struct ChannelStatus {
     uint32_t causes = 0;         // IRQ_STATUS bits that the channel raised
 };
 
+// One word of the state that a frozen slot must hold. Words of group 1 may
+// still change in the first frozen slot of a run, because the equalizer
+// applies the error of the symbol before it there.
+struct HeldWord {
+    const char *name;
+    int64_t value;
+    int group;
+};
+
 class Channel {
 public:
     explicit Channel(const ChannelConfig &config);
@@ -49,6 +58,14 @@ public:
 
     const ChannelStatus &status() const { return status_; }
     const Carrier &carrier() const { return car_; }
+
+    // Loop, gain, tap and measure state after the last symbol, and its gate
+    std::vector<HeldWord> held_state() const;
+    const Gate &last_gate() const { return last_gate_; }
+    int last_state() const { return last_state_; }
+    cplx last_mid() const { return last_mid_; }
+    cplx last_on() const { return last_on_; }
+    bool last_fresh() const { return last_fresh_; }
 
     // Status after every symbol, kept when enabled, for probing the design
     void keep_history(bool on) { keep_history_ = on; }
@@ -80,6 +97,11 @@ private:
     Sequencer sup_;
 
     ChannelStatus status_;
+    Gate last_gate_;
+    int last_state_ = 0;
+    cplx last_mid_;
+    cplx last_on_;
+    bool last_fresh_ = false;
     bool keep_history_ = false;
     std::vector<ChannelStatus> history_;
 };

@@ -55,6 +55,8 @@ public:
     CoefRow live;
     CoefRow saved;
 
+    const EqContext &context() const { return ctx_; }
+
 private:
     EqContext ctx_;
     const Slot *slot_ = nullptr;

@@ -38,6 +38,8 @@ public:
     SlcResult slice(const Slot &slot, bool freeze, const cplx &y);
     const SlcMetrics &metrics() const { return metrics_; }
 
+    const SlcContext &context() const { return ctx_; }
+
 private:
     SlcContext ctx_;
     SlcMetrics metrics_;

@@ -74,6 +74,8 @@ public:
     int next_state() const { return next_state_; }
     const SupEvents &events() const { return events_; }
 
+    const SupContext &context() const { return ctx_; }
+
 private:
     int decide(int state, const Slot &slot, const SupInputs &in, bool diverged);
 

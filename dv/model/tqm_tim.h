@@ -44,6 +44,8 @@ public:
     int need() const { return need_; }
     int64_t integrator() const { return ctx_.integ; }
 
+    const TimContext &context() const { return ctx_; }
+
 private:
     TimContext ctx_;
     const ChannelConfig *cfg_ = nullptr;
