@@ -35,12 +35,14 @@ Gate Agc::detect(const Slot &slot, const cplx &z_mid, const cplx &z_on)
 
     const int imp = (int)field(slot.cfg->words[CFG_FREEZE], 3, 0);
     const int64_t p = (int64_t)mag2(z_on);
+    const int64_t q = std::max<int64_t>(mag2(z_mid), p);
     const int64_t ps = ctx_.pshort + asr(p - ctx_.pshort, 2);
     const bool armed = ctx_.armed == 1024;
 
     // A reseed slot raises no impulse and moves the long average to the short one.
+    const wide_t threshold = (wide_t)ctx_.plong << imp;
     gate_ = Gate();
-    gate_.impulse = armed && !slot.mode.reseed && (wide_t)ps > ((wide_t)ctx_.plong << imp);
+    gate_.impulse = armed && !slot.mode.reseed && ((wide_t)ps > threshold || (wide_t)q > threshold);
     gate_.loss = armed && 16 * (wide_t)ps < (wide_t)ctx_.plong;
     gate_.freeze = slot.mode.freeze || gate_.impulse;
 

@@ -30,7 +30,7 @@ class Agc {
 public:
     void reset() { ctx_ = AgcContext(); }
 
-    // Detector on the on-time interpolant and band-edge powers of the pair;
+    // Detector on the interpolant pair and band-edge powers of the pair;
     // returns the slot's gate.
     Gate detect(const Slot &slot, const cplx &z_mid, const cplx &z_on);
 
@@ -40,6 +40,8 @@ public:
     int64_t power_report() const;
     int64_t band_hi() const { return ctx_.bhi; }
     int64_t band_lo() const { return ctx_.blo; }
+
+    const AgcContext &context() const { return ctx_; }
 
 private:
     AgcContext ctx_;
