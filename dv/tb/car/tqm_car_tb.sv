@@ -460,7 +460,8 @@ module tqm_car_tb;
     // sweep on the sequencer state of the slot
     begin
       longint last_offset = sweep_ref[ch].offset;
-      sweep_model(sweep_ref[ch], r.desc.mode.state, r.fd_lock, r.desc.cfg.sweep, advanced, expired);
+      sweep_model(sweep_ref[ch], r.desc.mode.state, r.fd_lock, r.freeze, r.desc.cfg.sweep, advanced,
+                  expired);
       r.sweep_expired = expired;
       if (expired) expiries++;
       if (r.desc.mode.state == SUP_COLD && sweep_ref[ch].offset != last_offset) cold_steps++;

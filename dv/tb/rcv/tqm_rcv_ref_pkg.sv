@@ -316,11 +316,12 @@ package tqm_rcv_ref_pkg;
 
   // Leaves the offset in cycles per symbol after the update in m
   task automatic sweep_model(inout sweep_model_t m, input sup_state_e state, input bit lock,
-                             input cfg_sweep_t cfg, output bit advanced, output bit expired);
+                             input bit hold, input cfg_sweep_t cfg, output bit advanced,
+                             output bit expired);
     longint cand, next;
     bit advance;
     if (state == SUP_LOCKED) m.good = 1;
-    if (state == SUP_ACQUIRE) begin
+    if (state == SUP_ACQUIRE && !hold) begin
       if (lock) m.seen = 1;
       m.count = m.count + (lock ? 1 : 2);
       if (m.count > (longint'(1) <<< 22) - 1) m.count = (longint'(1) <<< 22) - 1;

@@ -53,6 +53,7 @@ module tqm_rcv_tb;
   logic        [      ChW-1:0] sw_ch;
   sup_state_e                  sw_state;
   logic                        sw_fd_lock;
+  logic                        sw_hold;
   cfg_sweep_t                  sw_cfg;
   logic        [         15:0] sw_rate;
   logic        [    NumCh-1:0] sw_restart;
@@ -67,6 +68,7 @@ module tqm_rcv_tb;
       .ch        (sw_ch),
       .sup_state (sw_state),
       .fd_lock   (sw_fd_lock),
+      .hold      (sw_hold),
       .sweep     (sw_cfg),
       .rate_ratio(sw_rate),
       .restart   (sw_restart),
@@ -249,17 +251,18 @@ module tqm_rcv_tb;
   // ---------------------------------------------------------------------------
   task automatic sweep_slot(input int ch, input sup_state_e state, input bit lock,
                             input cfg_sweep_t cfg, input logic [15:0] rate, output longint offset,
-                            output bit advanced, output bit expired);
+                            output bit advanced, output bit expired, input bit hold = 1'b0);
     longint want;
     sw_in_valid <= 1'b1;
     sw_ch <= ChW'(ch);
     sw_state <= state;
     sw_fd_lock <= lock;
+    sw_hold <= hold;
     sw_cfg <= cfg;
     sw_rate <= rate;
     @(posedge clk);
     sw_in_valid <= 1'b0;
-    sweep_model(sweep_ref[ch], state, lock, cfg, advanced, expired);
+    sweep_model(sweep_ref[ch], state, lock, hold, cfg, advanced, expired);
     offset = sweep_ref[ch].offset;
     want   = rsat(sweep_ref[ch].offset * longint'(rate), 8, 24);
     repeat (LSweep) @(posedge clk);
@@ -402,6 +405,23 @@ module tqm_rcv_tb;
       errors++;
       $error("sweep: restart left offset %0d", offset);
     end
+
+    $display("sweep: frozen symbols keep the dwell count");
+    // 16 unfrozen symbols take D to 32, then 40 frozen ones must not expire the
+    // dwell, and the next 16 unfrozen ones must.
+    begin
+      longint start = offset;
+      for (int k = 0; k < 72; k++) begin
+        bit frozen = k >= 16 && k < 56;
+        sweep_slot(0, SUP_ACQUIRE, 1'b0, cfg, 16'h4000, offset, advanced, expired, frozen);
+        if (expired != (k == 71) || offset != start) begin
+          errors++;
+          $error("sweep: held dwell, symbol %0d expired %b", k, expired);
+        end
+      end
+      sweep_slot(0, SUP_COLD, 1'b0, cfg, 16'h4000, offset, advanced, expired);
+    end
+
     for (int k = 0; k < 3000; k++) begin
       int ch = $urandom_range(0, NumCh - 1);
       sup_state_e state = sup_state_e'($urandom_range(0, 5));
@@ -410,7 +430,7 @@ module tqm_rcv_tb;
       cfg.dwell = 16'($urandom_range(0, 3));
       if ($urandom_range(0, 99) == 0) sweep_restart(ch);
       sweep_slot(ch, state, 1'($urandom_range(0, 1)), cfg, 16'($urandom_range(0, 65535)), offset,
-                 advanced, expired);
+                 advanced, expired, $urandom_range(0, 3) == 0);
     end
   endtask
 
@@ -532,6 +552,7 @@ module tqm_rcv_tb;
     rst_n = 1'b0;
     fd_in_valid = 1'b0;
     sw_in_valid = 1'b0;
+    sw_hold = 1'b0;
     sw_restart = '0;
     jp_err_valid = 1'b0;
     jp_err = '0;

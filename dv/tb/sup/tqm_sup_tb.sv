@@ -192,13 +192,13 @@ module tqm_sup_tb;
     if (s == SUP_OFF) r.next = SUP_ACQUIRE;
     else if (s == SUP_COLD) r.next = SUP_ACQUIRE;
     else if (s == SUP_ACQUIRE) begin
-      n.timer = c.timer + 1;
+      n.timer = r.gate.freeze ? c.timer : c.timer + 1;
       if ((r.fd_lock || !fd_needed) && n.timer >= RefAcqSettle &&
           r.mer_db >= LockMer - RefAcqMargin)
         r.next = SUP_TRACK;
       else if (r.expired) r.next = SUP_COLD;
     end else if (s == SUP_TRACK) begin
-      n.timer = c.timer + 1;
+      n.timer = r.gate.freeze ? c.timer : c.timer + 1;
       if (lock_window) r.next = c.band ? SUP_LOCKED : SUP_COLD;
       else if (r.mer_new && n.timer >= track_fail) r.next = SUP_ACQUIRE;
       else if (track_timeout > 0 && n.timer >= 256 * track_timeout) r.next = SUP_COLD;
@@ -206,7 +206,7 @@ module tqm_sup_tb;
       if (r.err_short > LossErr || r.gate.loss) r.next = r.saved_valid ? SUP_WARM : SUP_COLD;
       else r.save = r.mer_new && r.mer_db >= SaveMer && !r.gate.freeze;
     end else if (s == SUP_WARM) begin
-      n.timer = c.timer + 1;
+      n.timer = r.gate.freeze ? c.timer : c.timer + 1;
       if (lock_window && n.timer >= RefSettle) r.next = c.band ? SUP_LOCKED : SUP_COLD;
       else if (r.mer_new && n.timer >= RefWarmFail) r.next = SUP_COLD;
       else if (track_timeout > 0 && n.timer >= 256 * track_timeout) r.next = SUP_COLD;
