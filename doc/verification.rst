@@ -923,6 +923,14 @@ the sweep on for the pull-in and echo cases and off for ``pullin_cross``. The mo
 beat on every CI test, and these cases run for hours on the design, so their
 figures in the README come from the model and are marked so.
 
+``make model-burst`` runs ``burst_lead7`` and ``burst_lead1`` on the model
+against their twins ``burst_lead7_quiet`` and ``burst_lead1_quiet``, which
+hold the same bursts 200 dB down, so both runs agree up to the first symbol
+that a burst reaches. For every channel it prints the first beat and the
+first held state word that differ, the first frozen symbol, the unfrozen
+symbols whose beat the burst reached, and the unfrozen symbols whose
+interpolant pair carried a burst part at or above the long power average.
+
 4.6 Echo Channels
 -----------------
 
@@ -1155,9 +1163,15 @@ Option                     Check on every channel of the run
                            clear at most N symbols after its start
 ``--relock-within N``      LOCKED again at most N symbols after that loss, 0
                            for any time before the end of the run
+``--relock-bursts``        each impulse burst judged by the two bounds above
+                           as a dropout is
 ``--erasures``             ERASURE on every beat from 8 symbols after the start
                            of each burst of 20 dB or more to its end, and on at
                            least one beat near it
+``--held-state``           every frozen slot of the model in the same state as
+                           the slot before it leaves the loop, gain, tap and
+                           measure state of the model as it found it (see
+                           below)
 ``--phase-jumps W``        a PHASE_JUMP beat at most W symbols after each listed
                            jump, with the direction of STATE bit 8 read right
                            after the beat, and every other PHASE_JUMP beat
@@ -1176,6 +1190,16 @@ Option                     Check on every channel of the run
 ``--cold-from STATE``      at least one change from STATE to COLD without a
                            divergence, from the same trace
 =========================  ====================================================
+
+The held-state check reads the model after every symbol. The gain, long
+power average, band-edge powers, timing integrator, carrier slope and its
+averages, frequency and jump detector state, CMA cost and short error
+average must not move in a frozen slot. The FFE and DFE taps may take the
+update of the last unfrozen symbol in the first frozen slot of a run, and
+the MER window and the sequencer count may only restart from 0. The check
+fails when no frozen slot was seen. The design's own state is not read
+there, and it agrees with the model through the beat scoreboard, which
+matches every beat that follows the burst.
 
 With either of the last two options the harness reads DIVERGE and then STATE
 of every channel of the run in rounds of at most 32 cycles, which is less
@@ -1229,6 +1253,19 @@ echo_sweep         long   the same, LOCKED within 100,000 symbols
 impulse_ci         ci     ``impulse_ci``, bursts of 1 and 5 us at 20 dB,
                           channel stays LOCKED, ERASURE over the bursts
 impulse            long   ``impulse``, the same with a 10 dB burst as well
+burst_hold_ci      ci     ``burst_lead7``, 5 us bursts of 20, 12 and 10 dB
+                          at 16-, 64- and 256-QAM and 7 MBd, channel stays
+                          LOCKED, every burst counted, frozen slots hold
+                          the model's state
+burst_track_ci     ci     ``burst_track``, 20 dB bursts in TRACK at 64- and
+                          256-QAM, 1 and 7 MBd, LOCKED without COLD
+burst_warm_ci      known  ``burst_warm``, 10 us dropout once locked and a
+                          20 dB burst in the WARM that follows, LOCKED again
+                          within 20,000 symbols without COLD
+burst_long_ci      ci     ``burst_long``, 20 dB bursts of 200 us at 7 MBd
+                          and 1.5 ms at 1 MBd, longer than the longest
+                          freeze, WARM counted and LOCKED again within 20,000
+                          symbols of the loss
 phase_jump_ci      known  ``phase_jump_ci``, +90 and -90 degrees at 16- and
                           256-QAM, each reported with its direction
 phase_jump_p90,    long   nine jumps of one sign on each channel
@@ -1245,6 +1282,9 @@ phase_jump_fa31    long   ``phase_jump_fa31``, the false-alarm run at 16-,
                           64- and 256-QAM and 31.4 dB
 level_step_ci      known  ``level_step``, +10 dB from -24 dBFS in acquisition
                           and once locked, channel locks and stays LOCKED
+level_step_pm_ci   known  ``level_step_pm``, +10 and -10 dB from -18 dBFS in
+                          acquisition and once locked, 1 and 7 MBd, channel
+                          locks and stays LOCKED, no loss of lock counted
 hum_ci             known  ``hum_ci``, 6 % sine, triangle and square hum, MER
                           printed against a channel without hum, at most
                           1 dB apart

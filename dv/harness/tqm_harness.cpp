@@ -69,6 +69,7 @@ struct Options {
     long relock_within = 0;              // back to LOCKED after that loss
     bool erasures = false;               // ERASURE over every 20 dB burst
     bool held_state = false;             // frozen slots hold the model's loop, gain and tap state
+    bool relock_bursts = false;          // impulse bursts take the loss and relock bounds of dropouts
     long jump_window = 0;                // PHASE_JUMP after a listed jump
     std::vector<std::string> counts;     // counter bounds such as COLD:1: or WARM::0
     int diverge_from = -1;               // state that a divergence must leave, -1 for no check
@@ -87,7 +88,7 @@ static void usage()
             "           [--probe CHANNEL] [--offload-shift N] [--mu-shift N] [--no-save]\n"
             "           [--watchdog N] [--ready-end CYCLE --expect-drops [--drop-clears N]]\n"
             "           [--lock-within N] [--lock-bound C=N] [--never-lock] [--stay-locked]\n"
-            "           [--loss-within N --relock-within N] [--erasures] [--held-state]\n"
+            "           [--loss-within N --relock-within N [--relock-bursts]] [--erasures] [--held-state]\n"
             "           [--phase-jumps WINDOW]\n"
             "           [--count NAME:MIN:MAX] [--mer-pair C=R --max-mer-cost DB]\n"
             "           [--diverge-from STATE] [--cold-from STATE]\n"
@@ -117,7 +118,8 @@ static Options parse(int argc, char **argv)
             continue;
         const bool flag = arg == "--measure" || arg == "--skip-cross" || arg == "--keep-going" ||
                           arg == "--expect-drops" || arg == "--never-lock" || arg == "--stay-locked" ||
-                          arg == "--erasures" || arg == "--no-save" || arg == "--held-state";
+                          arg == "--erasures" || arg == "--no-save" || arg == "--held-state" ||
+                          arg == "--relock-bursts";
         if (k + 1 >= argc && !flag)
             throw std::runtime_error("missing value for " + arg);
         if (arg == "--stim")              options.stim = argv[++k];
@@ -148,6 +150,7 @@ static Options parse(int argc, char **argv)
         else if (arg == "--relock-within") options.relock_within = std::stol(argv[++k]);
         else if (arg == "--erasures")     options.erasures = true;
         else if (arg == "--held-state")   options.held_state = true;
+        else if (arg == "--relock-bursts") options.relock_bursts = true;
         else if (arg == "--phase-jumps")  options.jump_window = std::stol(argv[++k]);
         else if (arg == "--count")        options.counts.push_back(argv[++k]);
         else if (arg == "--diverge-from") options.diverge_from = state_code(argv[++k]);
@@ -951,8 +954,12 @@ bool Run::judge_targets()
         // Dropouts. The gain control and the lock detector see the blanked
         // samples up to the span of the matched filter and the FFE ahead of the
         // beat of the dropout's first symbol, so lock is read that far before it.
+        // A burst that outlasts the longest freeze is judged as a dropout.
+        std::vector<StimEvent> losses = channel.dropouts;
+        if (options_.relock_bursts)
+            losses.insert(losses.end(), channel.impulses.begin(), channel.impulses.end());
         if (options_.loss_within || options_.relock_within)
-            for (const StimEvent &dropout : channel.dropouts) {
+            for (const StimEvent &dropout : losses) {
                 const long at = dropout.symbol + lag;
                 const long ahead = at - kDropoutLead;
                 const bool before = ahead > 0 && ahead <= (long)beats.size() && beats[ahead - 1].locked;

@@ -223,11 +223,18 @@ in CI and record their verdict without failing it.
   after the freeze of the step reaches its longest length
   (`level_step_ci`), and 6% square hum takes 256-QAM out of lock at 1 and
   7 MBd (`hum_ci`; its sine and triangle channels cost at most 0.48 dB).
-  After a 100 us burst at 7 MBd, 6 of 11 256-QAM channels lost lock on the
-  model, because the integrator on which the DCO coasts carries its own
-  noise over 750 symbols. Impulse detection uses the on-time interpolant
-  only, and its short power average lets one or two burst symbols into the
-  loops before the freeze starts.
+  The gain and the power references are not reseeded at the end of the
+  freeze, so in `level_step_pm_ci` every step of +10 or -10 dB while LOCKED
+  at 1 and 7 MBd ends in WARM and then COLD, and the channels stepped in
+  acquisition lock late. After a 100 us burst at 7 MBd, 6 of 11 256-QAM
+  channels lost lock on the model, because the integrator on which the DCO
+  coasts carries its own noise over 750 symbols. Impulse detection uses the
+  on-time interpolant only, and its short power average lets one or two
+  burst symbols into the loops before the freeze starts.
+- A 20 us burst at 20 dB in the WARM that follows a dropout makes the 64-
+  and 256-QAM channels at 7 MBd fail their warm attempt, and they relock
+  through COLD (`burst_warm_ci`, measured on the model). The 1 MBd
+  channels relock through WARM.
 - With the offload on, a 16-QAM quarter-turn lock at +13% to +18% never
   reaches the hand-over, so `band_edge18` (the +18% case with the sweep at
   0) never locks without the band-edge check acting, and the check is shown
