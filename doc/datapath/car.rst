@@ -120,13 +120,15 @@ Field             Bits  Signed  Meaning
 ``slope``         24    yes     DCO slope S, cycles per symbol per symbol at 2^-32
 ``slope_avg1``    24    yes     first average A1 of the slope, unit of S
 ``slope_avg2``    24    yes     second average A2 of the slope, unit of S
+``freq_avg1``     32    yes     first average V1 of the integrator, unit of I
+``freq_avg2``     32    yes     second average V2 of the integrator, unit of I
 ``jump_seen``     1     no      ``phase_jump`` of the channel's previous symbol
 ``jump_dir``      1     no      ``phase_dir`` of the channel's previous symbol
 ``fd``            177   mixed   frequency detector state ``fd_state_t``
 ``jump``          197   mixed   phase-jump detector state ``jump_state_t``
 ================  ====  ======  =====================================================
 
-The segment is 600 bits wide (``CarCtxW``), so a 16-channel build holds it in
+The segment is 664 bits wide (``CarCtxW``), so a 16-channel build holds it in
 macros. The mixer's f_c of the channel is always the ``coarse`` field rounded
 to 24 bits plus the sweep offset of the slot that wrote it, because both are
 written in every slot.
@@ -268,9 +270,10 @@ shifts at 32. When hold is low:
 
   I2 = swrap(I1 + k + f + s, 32)
 
-and when hold is high, P = 0 and I2 = swrap(I1 + s, 32). The aid term f and
-the slope term s are given below. The DCO phase of the channel's next symbol
-is
+and when hold is high, P = 0 and I2 = swrap(I1 + s, 32) outside LOCKED and
+WARM. A held slot of LOCKED or WARM coasts on the integrator averages
+instead (below). The aid term f and the slope term s are given below. The
+DCO phase of the channel's next symbol is
 
   phi1 = wrap(phi0 + asr(I2, 8) + P, 24)
 
@@ -304,7 +307,7 @@ segment. The slot's state is taken from ``slot.mode.state``, and the slope
 term and the next slope S' follow the rules below:
 
 - LOCKED or WARM, hold low, CAR_DD: s = S, S' = sat(S + asr(k, 6), 24),
-  A1' = A1 + rnd(S - A1, 8) and A2' = A2 + rnd(A1 - A2, 8),
+  A1' = A1 + rnd(S - A1, 10) and A2' = A2 + rnd(A1 - A2, 10),
 - LOCKED or WARM, hold high: s = 2 A1 - A2 when \|S - (2 A1 - A2)\| < 4096
   and s = S otherwise, with S' = S, A1' = A1 and A2' = A2,
 - every other slot: s = 0 and S' = A1' = A2' = 0.
@@ -312,8 +315,23 @@ term and the next slope S' follow the rules below:
 S, A1 and A2 on the right are the values read at TCarRd. A WARM slot in
 CAR_FD with hold low therefore clears the slope and its averages, and the
 offload never enters them. Each average moves towards its input, so A1 and
-A2 stay within 24 bits. The recovery chapter gives the reason for the
-averages (DCO Slope).
+A2 stay within 24 bits.
+
+The integrator averages V1 and V2 follow I2 in the same slots, after the
+offload of the slot has been taken out of them as out of the integrator.
+With W1 = V1 - delta and W2 = V2 - delta:
+
+- LOCKED or WARM, hold low, CAR_DD: V1' = swrap(W1 + rnd(I2 - W1, 10), 32)
+  and V2' = swrap(W2 + rnd(W1 - W2, 10), 32),
+- LOCKED or WARM, hold high: V1' = swrap(V1 + s, 32),
+  V2' = swrap(V2 + s, 32) and I2 = swrap(2 V1' - V2', 32), in place of
+  swrap(I1 + s, 32),
+- every other slot: V1' = V2' = I2.
+
+V1 and V2 on the right are the values read at TCarRd, and delta is 0 on a
+held slot. A held slot of LOCKED or WARM therefore runs the DCO at
+2 V1 - V2 of the last unheld slot, moved on by s in every held slot. The
+recovery chapter gives the reason for the averages (DCO Slope).
 
 Error Rotation
 ~~~~~~~~~~~~~~
@@ -336,6 +354,7 @@ Context Write and Outputs
 
 At TCarWr the segment is written with ``phi`` = phi1, ``integ`` = I2,
 ``coarse`` = F1, ``slope`` = S', ``slope_avg1`` = A1', ``slope_avg2`` = A2',
+``freq_avg1`` = V1', ``freq_avg2`` = V2',
 the next states of both detectors and their ``phase_jump`` and
 ``phase_dir`` in ``jump_seen`` and ``jump_dir``. On a slot
 with ``save`` set, ``save_fine`` = I2 and ``save_coarse`` = F1; otherwise

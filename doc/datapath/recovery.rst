@@ -735,8 +735,8 @@ freeze bounds each pause to ``max_len`` symbols.
 
 The loops coast through a freeze on their integrators. The timing NCO runs
 at the frequency of its integrator without the proportional term (timing
-chapter), and the DCO runs at its integrator and the averaged slope (DCO
-Slope below).
+chapter), and the DCO runs at the averaged frequency and slope of the
+symbols before the freeze (DCO Slope below).
 
 DCO Slope
 ^^^^^^^^^
@@ -754,8 +754,8 @@ integral term of the carrier chapter:
   I2 = swrap(I1 + k + S, 32) and S' = sat(S + asr(k, 6), 24) on a CAR_DD
   slot of LOCKED or WARM that is not held
 
-  I2 = swrap(I1 + C, 32) and S' = S on a held slot of LOCKED or WARM, with
-  the coast term C given below
+  S' = S on a held slot of LOCKED or WARM, where the DCO coasts as given
+  below
 
   S' = 0 in every other slot, including the CAR_FD part of WARM
 
@@ -765,22 +765,24 @@ within 0.993 of the origin at w_n T = 0.03, and the ramp error is 0. At
 and WARM from ``slot.mode.state``. The offload does not enter S, because S
 is built from k alone.
 
-A held slot coasts on two averages of S rather than on S itself. S carries
+A held slot coasts on two averages of S rather than on S itself, and on two
+averages of the integrator rather than on the integrator itself. S carries
 the noise of the phase detector, with a standard deviation of about 800 at
 256-QAM and 31.4 dB Es/N0 in the model, and an error of the held slope
 turns the DCO by N^2 / 2 times that error over N held symbols. For the 330
 held symbols of a 40 us burst at 7 MBd, one standard deviation comes to
-3.7 degrees. The averages are kept in the context next to S:
+3.7 degrees. The integrator carries the same noise, which turns the DCO by
+N times its error. The averages are kept in the context next to S:
 
-  A1' = A1 + rnd(S - A1, 8) and A2' = A2 + rnd(A1 - A2, 8) on a CAR_DD slot
-  of LOCKED or WARM that is not held, with S and A1 as read
+  A1' = A1 + rnd(S - A1, 10) and A2' = A2 + rnd(A1 - A2, 10) on a CAR_DD
+  slot of LOCKED or WARM that is not held, with S and A1 as read
 
   A1' = A1 and A2' = A2 on a held slot of LOCKED or WARM
 
   A1' = A2' = 0 in every other slot
 
 The coast term is C = 2 A1 - A2 when \|S - (2 A1 - A2)\| < 4096, and C = S
-otherwise. 2 A1 - A2 averages over about 256 symbols and follows a linear
+otherwise. 2 A1 - A2 averages over about 1,024 symbols and follows a linear
 change of S without lag. It cannot follow a step of the slope, such as a
 frequency ramp that starts a few hundred symbols before the freeze, and it
 then lies far from S, which is the better estimate. The limit of 4096 is
@@ -788,17 +790,43 @@ five standard deviations of S at 256-QAM. A single average of 256 symbols
 would lag the slope of the FM above at 1 MBd by up to 31,000 near the peak
 of the frequency. In the model, an error of 20,000 added to the coast term
 took 5 of 8 channels of 256-QAM at 1 MBd out of lock after a 20 us burst,
-and an error of 10,000 none.
+and an error of 10,000 none. At 1,024 symbols the double average misses
+the curvature of that FM by up to 37% of its peak slope, far beyond the
+limit, so a 1 MBd channel under such FM coasts on S. At 7 MBd the same FM
+is 49 times slower in symbols, and the error stays near 1%.
+
+The DCO frequency is coasted in the same way. The averages V1 and V2 of the
+integrator, with the offload taken out of them, follow it over about 1,024
+symbols in the same slots as A1 and A2, and a held slot of LOCKED or WARM
+moves both by C and runs the DCO at 2 V1 - V2:
+
+  V1' = V1 + C, V2' = V2 + C and I2 = 2 V1' - V2' on a held slot of LOCKED
+  or WARM
+
+so the frequency of the first held symbol is the one settled before the
+burst, and it moves on by C per held symbol. The carrier chapter gives the
+exact words.
 
 The following table gives the channels of 256-QAM at 7 MBd without FM that
-lost lock after a burst at 20 dB in the model, with the coast on S and on C.
+lost lock after a burst at 20 dB in the model, with the coast on S, on C over
+256 symbols from the integrator, and on C and 2 V1 - V2 over 1,024 symbols.
+The first two columns come from an earlier revision of the model. The last
+two were measured with ``make model-burst`` on ``burst_coast7_40`` and
+``burst_coast7`` (11 channels each, of which 10 lock before the 100 us
+burst), where the earlier coast lost 1 and 6 channels.
 
-==========  ==========  ==========
-Burst       Coast on S  Coast on C
-==========  ==========  ==========
-40 us       5 of 14     0 of 14
-100 us      11 of 11    6 of 11
-==========  ==========  ==========
+==========  ==========  ==========  ==============
+Burst       Coast on S  Coast on C  Coast on C, V
+==========  ==========  ==========  ==============
+40 us       5 of 14     0 of 14     0 of 11
+100 us      11 of 11    6 of 11     0 of 10
+==========  ==========  ==========  ==============
+
+The phase error at the end of the 100 us freeze was up to 20 degrees with
+the earlier coast, and every channel with more than 8 degrees lost lock.
+With integrator averages over 256 symbols and the slope averages unchanged
+5 of 10 lost lock, and with the slope averages over 1,024 symbols but no
+integrator averages 4 of 10.
 
 Band-Edge Check
 ^^^^^^^^^^^^^^^
