@@ -930,6 +930,8 @@ that a burst reaches. For every channel it prints the first beat and the
 first held state word that differ, the first frozen symbol, the unfrozen
 symbols whose beat the burst reached, and the unfrozen symbols whose
 interpolant pair carried a burst part at or above the long power average.
+It then runs ``burst_coast7_40`` and ``burst_coast7``, eleven 256-QAM
+channels at 7 MBd with a 40 or 100 us burst at 20 dB once locked.
 
 4.6 Echo Channels
 -----------------
@@ -1262,6 +1264,9 @@ burst_track_ci     ci     ``burst_track``, 20 dB bursts in TRACK at 64- and
 burst_warm_ci      known  ``burst_warm``, 10 us dropout once locked and a
                           20 dB burst in the WARM that follows, LOCKED again
                           within 20,000 symbols without COLD
+burst_coast_ci     ci     six channels of ``burst_coast7``, 256-QAM at
+                          7 MBd with a 100 us burst at 20 dB, channel stays
+                          LOCKED
 burst_long_ci      ci     ``burst_long``, 20 dB bursts of 200 us at 7 MBd
                           and 1.5 ms at 1 MBd, longer than the longest
                           freeze, WARM counted and LOCKED again within 20,000

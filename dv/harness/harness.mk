@@ -83,15 +83,22 @@ model-long: $(TOP_DIR)/model_run $(MODEL_LONG:%=$(TOP_STIM_DIR)/%/manifest.txt)
 	done
 
 # Lead of the impulse freeze: each burst case against its twin with the bursts
-# far below the noise. Outside CI.
+# far below the noise. Then the DCO coast through 40 and 100 us bursts at
+# 7 MBd. Outside CI.
 MODEL_BURST := burst_lead7 burst_lead1
+MODEL_COAST := burst_coast7_40 burst_coast7
 
 .PHONY: model-burst
 model-burst: $(TOP_DIR)/model_run $(foreach case,$(MODEL_BURST),$(TOP_STIM_DIR)/$(case)/manifest.txt \
-                                                                 $(TOP_STIM_DIR)/$(case)_quiet/manifest.txt)
+                                                                 $(TOP_STIM_DIR)/$(case)_quiet/manifest.txt) \
+             $(MODEL_COAST:%=$(TOP_STIM_DIR)/%/manifest.txt)
 	@for case in $(MODEL_BURST); do \
 	  echo "== $$case"; \
 	  $(TOP_DIR)/model_run $(TOP_STIM_DIR)/$$case --twin $(TOP_STIM_DIR)/$${case}_quiet || exit 1; \
+	done
+	@for case in $(MODEL_COAST); do \
+	  echo "== $$case"; \
+	  $(TOP_DIR)/model_run $(TOP_STIM_DIR)/$$case || exit 1; \
 	done
 
 $(TOP_STIM_DIR)/%/manifest.txt: $(TOP_CASE_DIR)/%.toml dv/stim/tqm_stim.py

@@ -100,6 +100,7 @@ void Carrier::start(const Slot &slot, bool freeze)
     const int64_t ratio = field(slot.cfg->words[CFG_RATE_RATIO], 15, 0);
     const int64_t delta = (hold_ || shift == 31) ? 0 : asr(i0, shift);
     i1_ = i0 - delta;
+    delta_ = delta;
     f1_ = swrap(f0 + rnd(delta * ratio, 16), 32);
     cs((int64_t)phi0_, c_, s_);
 }
@@ -155,11 +156,13 @@ void Carrier::update(const cplx &y, const cplx &a, const cplx &e)
     fd_ = fd_update(ctx_.fd, y, code, fd_clear, freeze_);
 
     // Loop filter, with the slope of a third-order loop in LOCKED and WARM.
-    // A held slot coasts on the double average 2 A1 - A2 of the slope, which
-    // follows a linear change of S without lag, unless it is far from S.
+    // A held slot coasts on the double averages 2 V1 - V2 of the integrator
+    // and 2 A1 - A2 of the slope, which follow a linear change without lag.
+    // The slope falls back to S when the averages lie far from it.
     int64_t i2 = i1_, p = 0;
     const bool third = tracking && slot.mode.car_mode == CAR_DD;
     const int64_t s0 = ctx_.slope, a1 = ctx_.slope_avg1, a2 = ctx_.slope_avg2;
+    const int64_t v1 = ctx_.freq_avg1 - delta_, v2 = ctx_.freq_avg2 - delta_;
     if (!hold_) {
         const int64_t k = rnd(256 * ki_mant * pd_, ki_shift);
         i2 = swrap(i1_ + k + fd_term + (third ? s0 : 0), 32);
@@ -167,14 +170,21 @@ void Carrier::update(const cplx &y, const cplx &a, const cplx &e)
         ctx_.slope = third ? sat(s0 + asr(k, rules::kSlopeShift), rules::kSlopeWidth) : 0;
         ctx_.slope_avg1 = third ? a1 + rnd(s0 - a1, rules::kSlopeAvgShift) : 0;
         ctx_.slope_avg2 = third ? a2 + rnd(a1 - a2, rules::kSlopeAvgShift) : 0;
+        ctx_.freq_avg1 = third ? swrap(v1 + rnd(i2 - v1, rules::kFreqAvgShift), 32) : i2;
+        ctx_.freq_avg2 = third ? swrap(v2 + rnd(v1 - v2, rules::kFreqAvgShift), 32) : i2;
     } else if (tracking) {
         const int64_t average = 2 * a1 - a2;
         const bool agree = s0 - average > -rules::kSlopeAgree && s0 - average < rules::kSlopeAgree;
-        i2 = swrap(i1_ + (agree ? average : s0), 32);
+        const int64_t step = agree ? average : s0;
+        ctx_.freq_avg1 = swrap(v1 + step, 32);
+        ctx_.freq_avg2 = swrap(v2 + step, 32);
+        i2 = swrap(2 * ctx_.freq_avg1 - ctx_.freq_avg2, 32);
     } else {
         ctx_.slope = 0;
         ctx_.slope_avg1 = 0;
         ctx_.slope_avg2 = 0;
+        ctx_.freq_avg1 = i2;
+        ctx_.freq_avg2 = i2;
     }
 
     // Phase-jump detector on the raw and slicer errors, cleared outside LOCKED

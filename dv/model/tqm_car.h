@@ -53,6 +53,8 @@ struct CarContext {
     int64_t slope = 0;
     int64_t slope_avg1 = 0;
     int64_t slope_avg2 = 0;
+    int64_t freq_avg1 = 0;
+    int64_t freq_avg2 = 0;
     bool jump_seen = false;
     bool jump_dir = false;
     FdState fd;
@@ -94,6 +96,7 @@ private:
     CarContext ctx_;
     const Slot *slot_ = nullptr;
     bool hold_ = false;
+    int64_t delta_ = 0;
     bool freeze_ = false;
     bool jump_seen_ = false;
     bool jump_dir_ = false;

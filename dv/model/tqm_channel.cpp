@@ -223,6 +223,7 @@ std::vector<HeldWord> Channel::held_state() const
     words.push_back({"slc.sum", slc.sum, 2});
     words.push_back({"slc.count", slc.count, 2});
     words.push_back({"sup.timer", sup_.context().timer, 2});
+
     return words;
 }
 

@@ -140,7 +140,8 @@ constexpr int kFdKiMore[5]           = {0, 0, 0, 4, 0};     // ki_shift more in 
 // -----------------------------------------------------------------------------
 constexpr int kSlopeShift            = 6;
 constexpr int kSlopeWidth            = 24;
-constexpr int kSlopeAvgShift         = 8;        // slope averages for the coast
+constexpr int kSlopeAvgShift         = 10;       // slope averages for the coast
+constexpr int kFreqAvgShift          = 10;       // integrator averages for the coast
 constexpr int64_t kSlopeAgree        = 4096;     // coast on the averages within this of S
 constexpr int kBandInShift           = 8;        // rnd of the edge power
 constexpr int kBandAvgShift          = 8;        // Bhi and Blo averages
