@@ -131,7 +131,7 @@ module tqm_agc_tb;
   function automatic void reference(ref rec_t r);
     ref_ctx_t c;
     ref_ctx_t n;
-    longint p, hi, lo, g, pa, pn, e, step, gain;
+    longint p, q, hi, lo, g, pa, pn, e, step, gain;
     longint on_i, on_q, mid_i, mid_q;
     longint y     [4];
     longint f     [4];
@@ -142,9 +142,13 @@ module tqm_agc_tb;
 
     // power detection and gate
     p              = mag2(r.interp.on.i, r.interp.on.q);
+    q              = mag2(r.interp.mid.i, r.interp.mid.q);
+    if (p > q) q = p;
     n.pshort       = c.pshort + asr(p - c.pshort, 2);
     armed          = c.armed == 1024;
-    r.gate.impulse = armed && !r.reseed && n.pshort > (c.plong << r.imp_shift);
+    r.gate.impulse = armed && !r.reseed &&
+        (n.pshort > (c.plong << r.imp_shift) || q > (c.plong << r.imp_shift));
+    if (r.gate.impulse && n.pshort <= (c.plong << r.imp_shift)) count_hit("impulse on the pair alone");
     r.gate.loss    = armed && 16 * n.pshort < c.plong;
     r.gate.freeze  = r.freeze_in || r.gate.impulse;
     if (r.reseed) n.plong = n.pshort;
@@ -397,11 +401,12 @@ module tqm_agc_tb;
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
-  localparam int NumRequired = 11;
+  localparam int NumRequired = 12;
 
   string required[NumRequired] = '{
       "init",
       "impulse",
+      "impulse on the pair alone",
       "loss",
       "reseed armed",
       "band balanced",
