@@ -30,7 +30,7 @@ module tqm_car_chk
     input logic                       jump_valid
 );
 
-  localparam int unsigned TSweepDone = TCarRd + 1 + LSweep;
+  localparam int unsigned TSweepDone = TGate + 1 + LSweep;
   localparam int unsigned TFdDone = TY + LFd;
   localparam int unsigned TJumpDone = TSlc + 2 + LJump;
 

@@ -29,7 +29,8 @@ module tqm_car
   localparam int unsigned TPhi = TEqOut - 4;
   localparam int unsigned TStep = TCarWr - 2;
   localparam int unsigned TFdTerm = TLoad + 1;
-  localparam int unsigned TSweepOut = TLoad + LSweep;
+  localparam int unsigned TSweepIn = TGate + 1;
+  localparam int unsigned TSweepOut = TSweepIn + LSweep;
   localparam int unsigned TBase = TInteg + 2;
   localparam int unsigned DataDigits = (DataW + 1) / 2;
   localparam int unsigned TMixRound = TCoarseUp + 1;
@@ -39,6 +40,7 @@ module tqm_car
 
   localparam int unsigned SLoad = stage_at(TLoad);
   localparam int unsigned SFdTerm = stage_at(TFdTerm);
+  localparam int unsigned SSweepIn = stage_at(TSweepIn);
   localparam int unsigned SSweepOut = stage_at(TSweepOut);
   localparam int unsigned SBase = stage_at(TBase);
   localparam int unsigned SCoast = stage_at(TCoast);
@@ -273,6 +275,8 @@ module tqm_car
   // ---------------------------------------------------------------------------
   // Sweep control
   // ---------------------------------------------------------------------------
+  // The sweep starts once the freeze of the slot is known, because a frozen
+  // symbol keeps the dwell count.
   logic signed [PhaseAccW-1:0] sweep_off;
   logic                        sweep_valid;
   logic                        sweep_expired;
@@ -280,12 +284,13 @@ module tqm_car
   tqm_car_sweep u_sweep (
       .clk       (clk),
       .rst_n     (rst_n),
-      .in_valid  (stage_q[SLoad].valid && at_cycle(TLoad, phase_q)),
-      .ch        (stage_q[SLoad].ch),
-      .sup_state (stage_q[SLoad].state),
-      .fd_lock   (load_ctx.fd.count == FdCountW'(FdLockRun)),
-      .sweep     (stage_q[SLoad].sweep),
-      .rate_ratio(stage_q[SLoad].rate_ratio),
+      .in_valid  (stage_q[SSweepIn].valid && at_cycle(TSweepIn, phase_q)),
+      .ch        (stage_q[SSweepIn].ch),
+      .sup_state (stage_q[SSweepIn].state),
+      .fd_lock   (stage_q[SSweepIn].ctx.fd.count == FdCountW'(FdLockRun)),
+      .hold      (freeze_q),
+      .sweep     (stage_q[SSweepIn].sweep),
+      .rate_ratio(stage_q[SSweepIn].rate_ratio),
       .restart   (mode.restart),
       .out_valid (sweep_valid),
       .sweep_off (sweep_off),

@@ -12,6 +12,7 @@ module tqm_car_sweep
     input  logic        [      ChW-1:0] ch,
     input  sup_state_e                  sup_state,
     input  logic                        fd_lock,
+    input  logic                        hold,
     input  cfg_sweep_t                  sweep,
     input  logic        [         15:0] rate_ratio,
     input  logic        [    NumCh-1:0] restart,
@@ -67,7 +68,7 @@ module tqm_car_sweep
     acquire1_q <= sup_state == SUP_ACQUIRE;
     cold1_q    <= sup_state == SUP_COLD;
     if (sup_state == SUP_LOCKED) entry1_q.good <= 1'b1;
-    if (sup_state == SUP_ACQUIRE) begin
+    if (sup_state == SUP_ACQUIRE && !hold) begin
       entry1_q.seen  <= read.seen | fd_lock;
       entry1_q.count <= count_sum[SweepCountW] ? '1 : count_sum[SweepCountW-1:0];
     end

@@ -242,9 +242,10 @@ module tqm_sup
   end
 
   // The timer and the run of frozen symbols saturate, so a zero timeout or
-  // max_len never ends the state or the freeze.
+  // max_len never ends the state or the freeze. The timer pauses on a frozen
+  // symbol.
   always_comb begin
-    inc.timer = (&timer) ? timer : timer + 1'b1;
+    inc.timer = (&timer || slot_gate.freeze) ? timer : timer + 1'b1;
     inc.div   = '0;
     if (diverging(met_q[0].tap_energy, met_q[0].cma_cost)) begin
       inc.div = (&ctx_q[1].div) ? ctx_q[1].div : ctx_q[1].div + 1'b1;
