@@ -188,6 +188,10 @@ module tqm_agc
   word_t                  short_sum;
   word_t                  long_sum;
   /* verilator lint_on UNUSEDSIGNAL */
+  csa_t                   mid_sq_i_q;
+  csa_t                   mid_sq_q_q;
+  logic        [PowW-1:0] mid_power_q;
+  logic                   over_q;
   logic                   armed_full;
   logic                   impulse;
   logic                   loss;
@@ -199,6 +203,17 @@ module tqm_agc
   csa_t                   square_i;
   csa_t                   square_q;
   csa_t                   power_pair;
+
+  // Mid squares in carry-save form
+  digits_t                mid_i_digits;
+  digits_t                mid_q_digits;
+  csa_t                   mid_sq_i;
+  csa_t                   mid_sq_q;
+  csa_t                   mid_pair;
+  // mag2(z_mid) stays below 2^31
+  /* verilator lint_off UNUSEDSIGNAL */
+  word_t                  mid_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   tqm_booth #(
       .Width(MulW)
@@ -238,6 +253,62 @@ module tqm_agc
       .carry (square_q.carry)
   );
 
+  tqm_booth #(
+      .Width(MulW)
+  ) u_mid_i_digits (
+      .value (MulW'(interp.pair.mid.i)),
+      .negate(1'b0),
+      .digits(mid_i_digits)
+  );
+
+  tqm_booth #(
+      .Width(MulW)
+  ) u_mid_q_digits (
+      .value (MulW'(interp.pair.mid.q)),
+      .negate(1'b0),
+      .digits(mid_q_digits)
+  );
+
+  tqm_mul_cs #(
+      .XW    (MulW),
+      .Digits(Digits),
+      .Width (WordW)
+  ) u_mid_sq_i (
+      .x     (MulW'(interp.pair.mid.i)),
+      .digits(mid_i_digits),
+      .sum   (mid_sq_i.sum),
+      .carry (mid_sq_i.carry)
+  );
+
+  tqm_mul_cs #(
+      .XW    (MulW),
+      .Digits(Digits),
+      .Width (WordW)
+  ) u_mid_sq_q (
+      .x     (MulW'(interp.pair.mid.q)),
+      .digits(mid_q_digits),
+      .sum   (mid_sq_q.sum),
+      .carry (mid_sq_q.carry)
+  );
+
+  tqm_csa #(
+      .Width(WordW),
+      .Terms(4)
+  ) u_mid_csa (
+      .terms({mid_sq_i_q, mid_sq_q_q}),
+      .sum  (mid_pair.sum),
+      .carry(mid_pair.carry)
+  );
+
+  tqm_add_split #(
+      .Width(WordW)
+  ) u_mid_add (
+      .a       (mid_pair.sum),
+      .b       (mid_pair.carry),
+      .carry_in(1'b0),
+      .sum     (mid_sum)
+  );
+
   tqm_csa #(
       .Width(WordW),
       .Terms(4)
@@ -251,13 +322,17 @@ module tqm_agc
     if (interp.valid) begin
       square_i_q <= square_i;
       square_q_q <= square_q;
+      mid_sq_i_q <= mid_sq_i;
+      mid_sq_q_q <= mid_sq_q;
     end
     if (live_q[TInterp+1]) begin
-      power_q <= power_sum[PowW-1:0];
+      power_q     <= power_sum[PowW-1:0];
+      mid_power_q <= mid_sum[PowW-1:0];
     end
     if (live_q[TInterp+2]) begin
       short_diff_q <= signed'(short_diff[PowW:0]);
       long_diff_q  <= signed'(long_diff[PowW:0]);
+      over_q       <= (power_q > thresh_q[1]) || (mid_power_q > thresh_q[1]);
     end
     if (live_q[TInterp+3]) begin
       short_new_q <= short_sum[PowW-1:0];
@@ -311,8 +386,9 @@ module tqm_agc
   );
 
   assign armed_full = (pow_q[2].armed == ArmCount);
-  // A reseed slot takes Ps' as the new reference and raises no impulse
-  assign impulse = armed_full && !desc_q[5].reseed && (short_new_q > thresh_q[2]);
+  // A reseed slot takes Ps' as the new reference and raises no impulse. The
+  // larger power of the pair catches a burst before the short average does.
+  assign impulse = armed_full && !desc_q[5].reseed && (over_q || (short_new_q > thresh_q[2]));
   assign loss = armed_full && (short_new_q[PowW-1:PowW-4] == '0)
       && ({short_new_q[PowW-5:0], 4'd0} < pow_q[2].plong);
 
