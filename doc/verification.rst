@@ -931,7 +931,8 @@ first held state word that differ, the first frozen symbol, the unfrozen
 symbols whose beat the burst reached, and the unfrozen symbols whose
 interpolant pair carried a burst part at or above the long power average.
 It then runs ``burst_coast7_40`` and ``burst_coast7``, eleven 256-QAM
-channels at 7 MBd with a 40 or 100 us burst at 20 dB once locked.
+channels at 7 MBd with a 40 or 100 us burst at 20 dB once locked, and the
+long ``impulse`` case, and prints the ERASURE runs of every channel.
 
 4.6 Echo Channels
 -----------------

@@ -84,9 +84,9 @@ model-long: $(TOP_DIR)/model_run $(MODEL_LONG:%=$(TOP_STIM_DIR)/%/manifest.txt)
 
 # Lead of the impulse freeze: each burst case against its twin with the bursts
 # far below the noise. Then the DCO coast through 40 and 100 us bursts at
-# 7 MBd. Outside CI.
+# 7 MBd, and the long impulse case. Outside CI.
 MODEL_BURST := burst_lead7 burst_lead1
-MODEL_COAST := burst_coast7_40 burst_coast7
+MODEL_COAST := burst_coast7_40 burst_coast7 impulse
 
 .PHONY: model-burst
 model-burst: $(TOP_DIR)/model_run $(foreach case,$(MODEL_BURST),$(TOP_STIM_DIR)/$(case)/manifest.txt \

@@ -326,6 +326,17 @@ int main(int argc, char **argv)
             else
                 printf("lock channel %d qam %d carrier %+.2f%% not locked after %zu\n", channel.index, channel.qam,
                        percent, beats.size());
+            // ERASURE runs as FIRST_BEAT+LENGTH
+            std::string erased;
+            for (size_t n = 0; n < beats.size(); ++n) {
+                if (!beats[n].erasure || (n > 0 && beats[n - 1].erasure))
+                    continue;
+                size_t end = n;
+                while (end < beats.size() && beats[end].erasure)
+                    ++end;
+                erased += " " + std::to_string(n) + "+" + std::to_string(end - n);
+            }
+            printf("  ch %2d erasures%s\n", channel.index, erased.empty() ? " none" : erased.c_str());
             printf("  ch %2d held state: %ld frozen slots, %ld words changed, first at %ld (%s)\n", channel.index,
                    held.slots, held.changed, held.first_symbol, held.first_word.empty() ? "none" : held.first_word.c_str());
             printf("  ch %2d first_lock %ld warm %u cold %u diverge %u impulse %u jump %u states%s\n",
