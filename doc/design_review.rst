@@ -48,9 +48,10 @@ The findings of the first review are listed below.
      - An impulse freeze sustains itself forever on a channel hotter than its
        power reference.
      - serious
-     - A maximum freeze length with reseeding of the power references,
-       detection armed after the AGC settles, and sequencer timers running
-       through a freeze.
+     - A maximum freeze length with reseeding of the power references and
+       detection armed after the AGC settles. The sequencer count and the
+       sweep dwell count pause on a frozen symbol, so the longest freeze
+       bounds every pause.
      - agc and sup unit testbenches (longest freeze, reseed), top-level test
        level_step_ci (+10 dB step at cold start and while locked).
    * - 4
@@ -264,9 +265,11 @@ findings are listed below.
    * - 9
      - An impulse that peaks on a mid instant is caught only above 19.6 dB.
      - minor
-     - Detection on the larger of the mid and on-time powers.
-     - Not built. The gain control detects on the on-time interpolant only,
-       which the README lists as a known issue.
+     - Detection on the larger of the mid and on-time powers, next to the
+       short average of the on-time power.
+     - Top-level tests burst_hold_ci (bursts of 20, 12 and 10 dB, each
+       counted, frozen slots hold the model's state) and impulse_ci, and the
+       lead of the freeze against twin runs in make model-burst.
 
 Review of the Built Design
 ==========================
