@@ -323,15 +323,19 @@ With W1 = V1 - delta and W2 = V2 - delta:
 
 - LOCKED or WARM, hold low, CAR_DD: V1' = swrap(W1 + rnd(I2 - W1, 10), 32)
   and V2' = swrap(W2 + rnd(W1 - W2, 10), 32),
-- LOCKED or WARM, hold high: V1' = swrap(V1 + s, 32),
-  V2' = swrap(V2 + s, 32) and I2 = swrap(2 V1' - V2', 32), in place of
-  swrap(I1 + s, 32),
+- LOCKED or WARM, hold high, \|I1 - (2 V1 - V2)\| < 2^19:
+  V1' = swrap(V1 + s, 32), V2' = swrap(V2 + s, 32) and
+  I2 = swrap(2 V1' - V2', 32), in place of swrap(I1 + s, 32),
+- LOCKED or WARM, hold high, otherwise: I2 = swrap(I1 + s, 32) and
+  V1' = V2' = I2,
 - every other slot: V1' = V2' = I2.
 
 V1 and V2 on the right are the values read at TCarRd, and delta is 0 on a
-held slot. A held slot of LOCKED or WARM therefore runs the DCO at
-2 V1 - V2 of the last unheld slot, moved on by s in every held slot. The
-recovery chapter gives the reason for the averages (DCO Slope).
+held slot, so I1 = I0 there. The difference I1 - (2 V1 - V2) is exact. A
+held slot of LOCKED or WARM therefore runs the DCO at 2 V1 - V2 of the last
+unheld slot, moved on by s in every held slot, and the later held slots of
+the same freeze find I1 = 2 V1 - V2. The recovery chapter gives the reason
+for the averages (DCO Slope).
 
 Error Rotation
 ~~~~~~~~~~~~~~

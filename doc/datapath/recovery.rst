@@ -804,8 +804,14 @@ moves both by C and runs the DCO at 2 V1 - V2:
   or WARM
 
 so the frequency of the first held symbol is the one settled before the
-burst, and it moves on by C per held symbol. The carrier chapter gives the
-exact words.
+burst, and it moves on by C per held symbol. As with the slope, the
+averages cannot follow a frequency ramp that starts a few hundred symbols
+before the freeze, so the held slot coasts on I1 + C instead when
+\|I1 - (2 V1 - V2)\| reaches 2^19. The largest difference at the first held
+symbol of the bursts of ``make model-burst`` and ``impulse_ci`` was 185,010,
+and a ramp of 5 10^-5 cycles per symbol per symbol that starts 200 symbols
+before the freeze (the chirp of the carrier unit testbench) leaves the
+averages about 4 10^6 behind. The carrier chapter gives the exact words.
 
 The following table gives the channels of 256-QAM at 7 MBd without FM that
 lost lock after a burst at 20 dB in the model, with the coast on S, on C over
