@@ -158,7 +158,7 @@ void Carrier::update(const cplx &y, const cplx &a, const cplx &e)
     // Loop filter, with the slope of a third-order loop in LOCKED and WARM.
     // A held slot coasts on the double averages 2 V1 - V2 of the integrator
     // and 2 A1 - A2 of the slope, which follow a linear change without lag.
-    // The slope falls back to S when the averages lie far from it.
+    // Each falls back to its own word when the averages lie far from it.
     int64_t i2 = i1_, p = 0;
     const bool third = tracking && slot.mode.car_mode == CAR_DD;
     const int64_t s0 = ctx_.slope, a1 = ctx_.slope_avg1, a2 = ctx_.slope_avg2;
@@ -176,9 +176,16 @@ void Carrier::update(const cplx &y, const cplx &a, const cplx &e)
         const int64_t average = 2 * a1 - a2;
         const bool agree = s0 - average > -rules::kSlopeAgree && s0 - average < rules::kSlopeAgree;
         const int64_t step = agree ? average : s0;
-        ctx_.freq_avg1 = swrap(v1 + step, 32);
-        ctx_.freq_avg2 = swrap(v2 + step, 32);
-        i2 = swrap(2 * ctx_.freq_avg1 - ctx_.freq_avg2, 32);
+        const int64_t settled = 2 * v1 - v2;
+        if (i1_ - settled > -rules::kFreqAgree && i1_ - settled < rules::kFreqAgree) {
+            ctx_.freq_avg1 = swrap(v1 + step, 32);
+            ctx_.freq_avg2 = swrap(v2 + step, 32);
+            i2 = swrap(2 * ctx_.freq_avg1 - ctx_.freq_avg2, 32);
+        } else {
+            i2 = swrap(i1_ + step, 32);
+            ctx_.freq_avg1 = i2;
+            ctx_.freq_avg2 = i2;
+        }
     } else {
         ctx_.slope = 0;
         ctx_.slope_avg1 = 0;

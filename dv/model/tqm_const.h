@@ -142,6 +142,7 @@ constexpr int kSlopeShift            = 6;
 constexpr int kSlopeWidth            = 24;
 constexpr int kSlopeAvgShift         = 10;       // slope averages for the coast
 constexpr int kFreqAvgShift          = 10;       // integrator averages for the coast
+constexpr int64_t kFreqAgree         = 1 << 19;  // coast on the averages within this of I
 constexpr int64_t kSlopeAgree        = 4096;     // coast on the averages within this of S
 constexpr int kBandInShift           = 8;        // rnd of the edge power
 constexpr int kBandAvgShift          = 8;        // Bhi and Blo averages
