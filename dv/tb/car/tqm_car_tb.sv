@@ -278,6 +278,8 @@ module tqm_car_tb;
   int restores;
   int saves;
   int coasts;
+  int freq_coasts;
+  int freq_guards;
   int fd_steps;
   int aid_off;
   int third_steps;
@@ -320,6 +322,7 @@ module tqm_car_tb;
     car_ctx_t ctx;
     longint phi0, integ0, coarse0, save_fine0, save_coarse0, slope0, slope1;
     longint avg1_0, avg2_0, avg1_1, avg2_1, coast;
+    longint fav1_0, fav2_0, fav1_1, fav2_1;
     longint delta, integ1, coarse1, integ2, prop, phi1, pd, fd_term, step;
     longint c, s, yi, yq, base, freq, sweep_off, mixer;
     fd_model_t fd_next;
@@ -448,6 +451,8 @@ module tqm_car_tb;
     slope0 = longint'($signed(ctx.slope));
     avg1_0 = longint'($signed(ctx.slope_avg1));
     avg2_0 = longint'($signed(ctx.slope_avg2));
+    fav1_0 = longint'($signed(ctx.freq_avg1));
+    fav2_0 = longint'($signed(ctx.freq_avg2));
     mode = int'(r.desc.mode.car_mode);
     qam = int'(r.desc.cfg.mode.qam);
     hold = r.freeze || !(mode == 1 || mode == 2);
@@ -528,20 +533,43 @@ module tqm_car_tb;
     if (!hold && mode == 1 && qam == 3 && pd != 0) narrow_gains++;
 
     if (hold) begin
+      // coast on 2 V1 - V2, moved on by the slope term in every held slot
       coast = 2 * avg1_0 - avg2_0;
       if (slope0 - coast <= -4096 || slope0 - coast >= 4096) coast = slope0;
-      integ2 = third ? swrap(integ1 + coast, 32) : integ1;
+      if (integ1 - (2 * fav1_0 - fav2_0) > -(64'sd1 <<< 19) &&
+          integ1 - (2 * fav1_0 - fav2_0) < (64'sd1 <<< 19)) begin
+        fav1_1 = swrap(fav1_0 + coast, 32);
+        fav2_1 = swrap(fav2_0 + coast, 32);
+        if (third) freq_coasts++;
+      end else begin
+        fav1_1 = swrap(integ1 + coast, 32);
+        fav2_1 = fav1_1;
+        if (third) freq_guards++;
+      end
+      integ2 = third ? swrap(2 * fav1_1 - fav2_1, 32) : integ1;
       prop   = 0;
       slope1 = third ? slope0 : 0;
       avg1_1 = third ? avg1_0 : 0;
       avg2_1 = third ? avg2_0 : 0;
+      if (!third) begin
+        fav1_1 = integ2;
+        fav2_1 = integ2;
+      end
     end else begin
       step   = swrap(rnd(256 * longint'(gain.ki_mant) * pd, ki_shift), 32);
       prop   = rnd(256 * longint'(gain.kp_mant) * pd, kp_shift);
       integ2 = swrap(integ1 + step + fd_term + (third && mode == 2 ? slope0 : 0), 32);
       slope1 = third && mode == 2 ? sat(slope0 + (step >>> 6), 24) : 0;
-      avg1_1 = third && mode == 2 ? avg1_0 + rnd(slope0 - avg1_0, 8) : 0;
-      avg2_1 = third && mode == 2 ? avg2_0 + rnd(avg1_0 - avg2_0, 8) : 0;
+      avg1_1 = third && mode == 2 ? avg1_0 + rnd(slope0 - avg1_0, 10) : 0;
+      avg2_1 = third && mode == 2 ? avg2_0 + rnd(avg1_0 - avg2_0, 10) : 0;
+      // integrator averages with the offload of the slot taken out
+      if (third && mode == 2) begin
+        fav1_1 = swrap(fav1_0 - delta + rnd(integ2 - (fav1_0 - delta), 10), 32);
+        fav2_1 = swrap(fav2_0 - delta + rnd((fav1_0 - delta) - (fav2_0 - delta), 10), 32);
+      end else begin
+        fav1_1 = integ2;
+        fav2_1 = integ2;
+      end
     end
     phi1 = wrap(phi0 + (integ2 >>> 8) + prop, 24);
 
@@ -562,6 +590,8 @@ module tqm_car_tb;
     r.wr.slope = SlopeW'(slope1);
     r.wr.slope_avg1 = SlopeW'(avg1_1);
     r.wr.slope_avg2 = SlopeW'(avg2_1);
+    r.wr.freq_avg1 = 32'(fav1_1);
+    r.wr.freq_avg2 = 32'(fav2_1);
     r.wr.fd = fd_pack(fd_next);
     r.wr.jump = jump_pack(jump_next);
     r.wr.jump_seen = phase_jump;
@@ -738,9 +768,11 @@ module tqm_car_tb;
     $display("paths: %0d coasts, %0d aided, %0d unaided FD steps, %0d third-order", coasts,
              fd_steps, aid_off, third_steps);
     $display("paths: %0d lock gains, %0d narrow FD gains", lock_gains, narrow_gains);
+    $display("paths: %0d frequency coasts on the averages, %0d on the integrator", freq_coasts,
+             freq_guards);
     if (cold_steps < 20 || expiries < 20 || restores < 20 || saves < 20 || coasts < 20
         || fd_steps < 20 || aid_off < 20 || third_steps < 20 || lock_gains < 20
-        || narrow_gains < 20) begin
+        || narrow_gains < 20 || freq_coasts < 20 || freq_guards < 1) begin
       errors++;
       $error("a recovery path was exercised fewer than 20 times");
     end
@@ -860,6 +892,8 @@ module tqm_car_tb;
     restores = 0;
     saves = 0;
     coasts = 0;
+    freq_coasts = 0;
+    freq_guards = 0;
     fd_steps = 0;
     aid_off = 0;
     third_steps = 0;
