@@ -118,6 +118,13 @@ at revision 2ed81ec and was not rerun on them since.
 | Lock and MER on the five echo models of "Performance of a 256-QAM Demodulator/Equalizer in a Cable Environment" (Section 3.8.5), 64 and 256-QAM at 7 and 1 MBd, 31.4 dB | every channel within its lock bound, MER within 0.5 dB of the floating-point receiver | 13 of 20 channels lock, at 3,073 to 13,313 symbols, with soft MER 0.20 to 0.46 dB below the receiver. Never locked: 256-QAM at 7 MBd on every model, 64-QAM at 7 MBd with the strong reflection, 256-QAM at 1 MBd with CableLabs 2. The MER register of two locked channels reads 0.51 and 0.59 dB below the receiver | `make test` (`mer_cl1_ci` to `mer_micro_ci`, group known), `make test-top-long` (`mer_cl1` to `mer_micro`) |
 | CableLabs 2 echo with the sweep, +-5% at 7 MBd | within 100,000 symbols | 64-QAM at 19,592 and 30,885 symbols; 256-QAM not locked after 110,000 | `make test` (`echo_sweep_ci`, group known), `make test-top-long` (`echo_sweep`) |
 | Impulse bursts of 1 to 40 us at 20 dB while LOCKED | ridden through, erasures flagged | `impulse_ci` and `fm_impulse7_ci` (a 40 us burst at the steepest slope of 100 kHz FM at 7 MBd) stay LOCKED with every burst symbol flagged | `make test` (`impulse_ci`, `fm_impulse7_ci`) |
+| Bursts of 20, 12 and 10 dB at 16, 64 and 256-QAM, 7 MBd | every burst above the detection level counted and flagged, no loop, gain or tap update in a frozen slot | 9 of 9 channels stay LOCKED and count one impulse each, ERASURE over every burst, no held word moved in 752 frozen slots of the model, every beat equal to the model | `make test` (`burst_hold_ci`) |
+| Lead of the freeze over a burst, 10 to 20 dB, 1 and 7 MBd | no burst symbol updates a loop | 18 of 18 bursts raise an impulse (15 before the pair test); 9 unfrozen symbols whose sample y a burst reached (23 before), all in the 10 and 12 dB bursts at 16-QAM. Model only | `make model-burst` (`burst_lead7`, `burst_lead1`) |
+| Bursts of 40 and 100 us at 20 dB, 256-QAM at 7 MBd | stay LOCKED | 0 of 11 and 0 of 10 locked channels lose lock (1 and 6 with the earlier coast) on the model; six channels of the 100 us case on the design | `make model-burst` (`burst_coast7_40`, `burst_coast7`), `make test` (`burst_coast_ci`) |
+| Burst longer than the longest freeze (200 us at 7 MBd, 1.5 ms at 1 MBd) | WARM, then LOCKED within 20,000 symbols | all four channels go to WARM 1,014 symbols after the burst starts and lock again after 3,356 to 15,627 symbols, three of them through COLD | `make test` (`burst_long_ci`) |
+| 20 dB burst in TRACK, 64 and 256-QAM at 1 and 7 MBd | locks at the same sweep position | all four lock without COLD, at 3,226 to 9,369 symbols | `make test` (`burst_track_ci`) |
+| 20 dB burst in WARM after a dropout | relock through WARM | 1 MBd: both channels. 7 MBd: the 64 and 256-QAM channels fail the warm attempt and relock through COLD | `make test` (`burst_warm_ci`, group known) |
+| Level steps of +10 and -10 dB from -18 dBFS, 256-QAM at 1 and 7 MBd | the channel locks, or stays LOCKED, with no loss of lock counted | in acquisition 4 of 4 lock within 10,241 symbols; while LOCKED 4 of 4 lose lock and relock through COLD | `make test` (`level_step_pm_ci`, group known) |
 | 10 us dropout, new phase and timing | loss within 2,048 symbols, warm relock within 20,000 | `dropout_ci`: loss 0, 17 and -1 symbols from the dropout, LOCKED again through WARM after 2,394, 2,377 and 2,395 symbols. Long `dropout`: 64-QAM at 1 MBd loss after 22, WARM relock after 1,588; 256-QAM at 7 MBd relocks through COLD after 5,827; the 5.36 MBd channel at +12% first locks after 39,937 symbols, beyond its bound | `make test` (`dropout_ci`), `make test-top-long` (`dropout`) |
 | Relock through COLD after a loss with no save | within the lock bound from the loss | 4,097 symbols on both channels | `make test` (`cold_early_ci`) |
 | Warm reacquisition at +12% with the sweep on | within 20,000 symbols | 64-QAM after 2,432 (7 MBd) and 1,983 (1 MBd) symbols; 256-QAM falls from WARM to COLD and never relocks | `make test-top-long` (`warm12`) |
@@ -223,26 +230,30 @@ in CI and record their verdict without failing it.
   after the freeze of the step reaches its longest length
   (`level_step_ci`), and 6% square hum takes 256-QAM out of lock at 1 and
   7 MBd (`hum_ci`; its sine and triangle channels cost at most 0.48 dB).
-  The gain and the power references are not reseeded at the end of the
-  freeze, so in `level_step_pm_ci` every step of +10 or -10 dB while LOCKED
-  at 1 and 7 MBd ends in WARM and then COLD, and the channels stepped in
-  acquisition lock late. After a 100 us burst at 7 MBd, 6 of 11 256-QAM
-  channels lost lock on the model, because the integrator on which the DCO
-  coasts carries its own noise over 750 symbols. Impulse detection uses the
-  on-time interpolant only, and its short power average lets one or two
-  burst symbols into the loops before the freeze starts.
+  The gain is not reseeded at the end of the freeze, so in
+  `level_step_pm_ci` every step of +10 or -10 dB while LOCKED at 1 and
+  7 MBd ends in WARM and then COLD. The channels stepped in acquisition lock
+  after at most 10,241 symbols there, but one channel of `level_step_ci`
+  locks only after 22,529. On the model, a gain reseeded from a free-running power average
+  at the end of the freeze came within 0.2 dB, but the channels still lost
+  lock, because 1,024 symbols of coasting leave the carrier up to 6.6
+  degrees and the timing up to 0.05 samples off. A -10 dB step raises no
+  freeze, and treating a 9 dB drop as an impulse lost the warm relock of
+  `dropout_ci` channel 0. Neither was built. Under 6% square hum the 1 MBd
+  256-QAM channel goes to WARM on most hum edges, where the amplitude steps
+  by 12%, and the phase-jump detector reports the edges as jumps.
 - A 20 us burst at 20 dB in the WARM that follows a dropout makes the 64-
   and 256-QAM channels at 7 MBd fail their warm attempt, and they relock
-  through COLD (`burst_warm_ci`, measured on the model). The 1 MBd
-  channels relock through WARM.
+  through COLD (`burst_warm_ci`). The 1 MBd channels relock through WARM.
 - With the offload on, a 16-QAM quarter-turn lock at +13% to +18% never
   reaches the hand-over, so `band_edge18` (the +18% case with the sweep at
   0) never locks without the band-edge check acting, and the check is shown
   on the cases of `band_edge_ci` with the offload off.
-- The long `impulse` case ran its 1 MBd channel for 50,000 symbols, so its
-  10 dB burst at symbol 50,000 never reached the design; the case now runs
-  56,000 symbols and has not been rerun. The long `hum_*` cases and the long
-  phase-jump cases were not run on this revision.
+- The long `impulse` case was run on the model only (`make model-burst`):
+  every channel counts all three bursts and stays LOCKED, and
+  the 10 dB burst at symbol 50,000 carries ERASURE on 188, 67 and 149 beats
+  at 7, 1 and 5.06 MBd. It has not been run on the design. The long `hum_*`
+  cases and the long phase-jump cases were not run on this revision.
 - The clock is met in synthesis with +64.4 ps and after layout with
   +42.2 ps at the slow corner, short of the 100 ps margin aimed at. The
   same paths moved by up to 150 ps between synthesis runs that changed other
