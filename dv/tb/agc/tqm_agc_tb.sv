@@ -141,16 +141,17 @@ module tqm_agc_tb;
     else c = ctx[r.ch];
 
     // power detection and gate
-    p              = mag2(r.interp.on.i, r.interp.on.q);
-    q              = mag2(r.interp.mid.i, r.interp.mid.q);
-    if (p > q) q = p;
-    n.pshort       = c.pshort + asr(p - c.pshort, 2);
-    armed          = c.armed == 1024;
+    p = mag2(r.interp.on.i, r.interp.on.q);
+    q = mag2(r.interp.mid.i, r.interp.mid.q);
+    q = q > p ? q : p;
+    n.pshort = c.pshort + asr(p - c.pshort, 2);
+    armed = c.armed == 1024;
     r.gate.impulse = armed && !r.reseed &&
         (n.pshort > (c.plong << r.imp_shift) || q > (c.plong << r.imp_shift));
-    if (r.gate.impulse && n.pshort <= (c.plong << r.imp_shift)) count_hit("impulse on the pair alone");
-    r.gate.loss    = armed && 16 * n.pshort < c.plong;
-    r.gate.freeze  = r.freeze_in || r.gate.impulse;
+    r.gate.loss = armed && 16 * n.pshort < c.plong;
+    r.gate.freeze = r.freeze_in || r.gate.impulse;
+    if (r.gate.impulse && n.pshort <= (c.plong << r.imp_shift))
+      count_hit("impulse on the pair alone");
     if (r.reseed) n.plong = n.pshort;
     else if (r.gate.freeze) n.plong = c.plong;
     else n.plong = c.plong + asr(p - c.plong, 8);
