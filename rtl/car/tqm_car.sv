@@ -37,6 +37,10 @@ module tqm_car
   localparam int unsigned TMix = TCoarseUp + 2;
   localparam int unsigned TPd = TSlc + 2;
   localparam int unsigned TCoast = TBase - 1;
+  localparam int unsigned TAvgLine = THold;
+  localparam int unsigned TAvgStart = TDelta + 1;
+  localparam int unsigned TAvgLead = TBase + 1;
+  localparam int unsigned TBaseFrom = TBase - 1;
 
   localparam int unsigned SLoad = stage_at(TLoad);
   localparam int unsigned SFdTerm = stage_at(TFdTerm);
@@ -44,6 +48,10 @@ module tqm_car
   localparam int unsigned SSweepOut = stage_at(TSweepOut);
   localparam int unsigned SBase = stage_at(TBase);
   localparam int unsigned SCoast = stage_at(TCoast);
+  localparam int unsigned SAvgLine = stage_at(TAvgLine);
+  localparam int unsigned SAvgStart = stage_at(TAvgStart);
+  localparam int unsigned SAvgLead = stage_at(TAvgLead);
+  localparam int unsigned SBaseFrom = stage_at(TBaseFrom);
   localparam int unsigned SMixRound = stage_at(TMixRound);
   localparam int unsigned SMix = stage_at(TMix);
   localparam int unsigned SPd = stage_at(TPd);
@@ -67,6 +75,9 @@ module tqm_car
   localparam logic signed [FdFreqW-1:0] FdErrMin = -(1 << (FdErrW - 1));
   localparam logic signed [SlopeW-1:0] SlopeMax = (1 << (SlopeW - 1)) - 1;
   localparam logic signed [SlopeW-1:0] SlopeMin = -(1 << (SlopeW - 1));
+  localparam int unsigned AvgTermW = FreqW + 2;
+  localparam int unsigned ApartW = FreqW + 3;
+  localparam int unsigned FreqAgreeShift = 19;  // coast on 2 V1 - V2 within 2^19 of I1
 
   typedef struct packed {
     logic                        valid;
@@ -78,6 +89,8 @@ module tqm_car
     logic signed [PhaseAccW-1:0] sweep_off;
     logic                        expired;
     logic signed [FreqW-1:0]     base;
+    logic signed [AvgTermW-1:0]  avg_term;
+    logic                        settled;
     logic [PhaseAccW-1:0]        mix;
     logic                        init;
     logic                        save;
@@ -391,14 +404,185 @@ module tqm_car
     end
   end
 
-  // Loop base and coarse frequency sums
+  // ---------------------------------------------------------------------------
+  // Integrator averages, first steps
+  // ---------------------------------------------------------------------------
+  // 2 V1 - V2 is settled when it lies within 2^19 of I1 (I0 on a held slot),
+  // and the flag goes to the stage. W1 = V1 - delta goes to the stage and
+  // becomes I2 less W1 once the base is known. W2 moves towards W1 here, and a
+  // held slot moves V1 and V2 by the coast term.
+  localparam int unsigned LagW = FreqW + 1;
+  localparam logic [LagW-1:0] FreqAvgRound = 1 << (FreqAvgShift - 1);
+  localparam logic [AvgTermW-1:0] TermRound = 1 << (FreqAvgShift - 1);
+
+  typedef logic [FreqW-1:0] freq_t;
+  typedef logic [LagW-1:0] lag_t;
+  typedef logic [AvgTermW-1:0] term_t;
+
+  logic signed [AvgTermW-1:0] avg_line_q;
+  logic signed [  ApartW-1:0] avg_apart_q;
+  logic signed [   FreqW-1:0] avg2_lead_q;
+  logic signed [    LagW-1:0] avg_gap_q;
+  logic signed [   FreqW-1:0] avg2_lag_q;
+  logic signed [   FreqW-1:0] avg1_coast_q;
+  logic signed [   FreqW-1:0] avg2_coast_q;
+  logic                       avg_coast;
+  term_t                      avg_line;
+  logic        [  ApartW-1:0] avg_apart;
+  freq_t                      avg2_lead;
+  lag_t                       gap_pair_sum;
+  lag_t                       gap_pair_carry;
+  lag_t                       avg_gap;
+  freq_t                      avg2_lag;
+  freq_t                      avg1_coast;
+  freq_t                      avg2_coast;
+  term_t                      avg_start;
+  term_t                      lead_pair_sum;
+  term_t                      lead_pair_carry;
+  term_t                      avg_lead;
+
+  tqm_add_split #(
+      .Width(AvgTermW)
+  ) u_avg_line_add (
+      .a       (term_t'(AvgTermW'(stage_q[SAvgLine].ctx.freq_avg1)) << 1),
+      .b       (~term_t'(AvgTermW'(stage_q[SAvgLine].ctx.freq_avg2))),
+      .carry_in(1'b1),
+      .sum     (avg_line)
+  );
+
+  tqm_add_split #(
+      .Width(ApartW)
+  ) u_avg_apart_add (
+      .a       (ApartW'(stage_q[SAvgStart].ctx.integ)),
+      .b       (~ApartW'(avg_line_q)),
+      .carry_in(1'b1),
+      .sum     (avg_apart)
+  );
+
+  tqm_add_split #(
+      .Width(FreqW)
+  ) u_avg2_lead_add (
+      .a       (stage_q[SAvgStart].ctx.freq_avg2),
+      .b       (~freq_t'(delta_q)),
+      .carry_in(1'b1),
+      .sum     (avg2_lead)
+  );
+
+  tqm_csa #(
+      .Width(LagW),
+      .Terms(3)
+  ) u_avg_gap_csa (
+      .terms({
+        lag_t'(LagW'(stage_q[SAvgStart].ctx.freq_avg1)),
+        ~lag_t'(LagW'(stage_q[SAvgStart].ctx.freq_avg2)),
+        FreqAvgRound
+      }),
+      .sum(gap_pair_sum),
+      .carry(gap_pair_carry)
+  );
+
+  tqm_add_split #(
+      .Width(LagW)
+  ) u_avg_gap_add (
+      .a       (gap_pair_sum),
+      .b       (gap_pair_carry),
+      .carry_in(1'b1),
+      .sum     (avg_gap)
+  );
+
+  tqm_add_split #(
+      .Width(AvgTermW)
+  ) u_avg_start_add (
+      .a       (term_t'(AvgTermW'(stage_q[SAvgStart].ctx.freq_avg1))),
+      .b       (~term_t'(AvgTermW'(delta_q))),
+      .carry_in(1'b1),
+      .sum     (avg_start)
+  );
+
+  tqm_add_split #(
+      .Width(FreqW)
+  ) u_avg2_lag_add (
+      .a       (avg2_lead_q),
+      .b       (freq_t'(avg_gap_q >>> FreqAvgShift)),
+      .carry_in(1'b0),
+      .sum     (avg2_lag)
+  );
+
+  tqm_add_split #(
+      .Width(FreqW)
+  ) u_avg1_coast_add (
+      .a       (stage_q[SBase].ctx.freq_avg1),
+      .b       (coast_q),
+      .carry_in(1'b0),
+      .sum     (avg1_coast)
+  );
+
+  tqm_add_split #(
+      .Width(FreqW)
+  ) u_avg2_coast_add (
+      .a       (stage_q[SBase].ctx.freq_avg2),
+      .b       (coast_q),
+      .carry_in(1'b0),
+      .sum     (avg2_coast)
+  );
+
+  // base - W1 + 512, once the base of the slot is known
+  tqm_csa #(
+      .Width(AvgTermW),
+      .Terms(3)
+  ) u_avg_lead_csa (
+      .terms({term_t'(AvgTermW'(stage_q[SAvgLead].base)), ~stage_q[SAvgLead].avg_term, TermRound}),
+      .sum  (lead_pair_sum),
+      .carry(lead_pair_carry)
+  );
+
+  tqm_add_split #(
+      .Width(AvgTermW)
+  ) u_avg_lead_add (
+      .a       (lead_pair_sum),
+      .b       (lead_pair_carry),
+      .carry_in(1'b1),
+      .sum     (avg_lead)
+  );
+
+  always_ff @(posedge clk) begin
+    if (at_cycle(TAvgLine, phase_q)) avg_line_q <= avg_line;
+    if (at_cycle(TAvgStart, phase_q)) begin
+      avg_apart_q <= avg_apart;
+      avg2_lead_q <= avg2_lead;
+      avg_gap_q   <= avg_gap;
+    end
+    if (at_cycle(TAvgStart + 1, phase_q)) avg2_lag_q <= avg2_lag;
+    if (at_cycle(TBase, phase_q)) begin
+      avg1_coast_q <= avg1_coast;
+      avg2_coast_q <= avg2_coast;
+    end
+  end
+
+  assign avg_coast = stage_q[SAvgLead].state inside {SUP_LOCKED, SUP_WARM} && stage_q[SAvgLead].hold
+      && stage_q[SAvgLead].settled;
+
+  // Loop base and coarse frequency sums. A held slot of LOCKED or WARM starts
+  // from 2 V1 - V2 instead of I1, chosen a cycle ahead of the add.
   logic signed [  FreqW-1:0] base_sum;
+  logic signed [  FreqW-1:0] base_from_q;
   logic signed [CoarseW-1:0] coarse_sum;
+
+  always_ff @(posedge clk) begin
+    if (at_cycle(TBaseFrom, phase_q)) begin
+      if (stage_q[SBaseFrom].state inside {SUP_LOCKED, SUP_WARM} && stage_q[SBaseFrom].hold
+          && stage_q[SBaseFrom].settled) begin
+        base_from_q <= FreqW'(avg_line_q);
+      end else begin
+        base_from_q <= stage_q[SBaseFrom].ctx.integ;
+      end
+    end
+  end
 
   tqm_add_split #(
       .Width(FreqW)
   ) u_base_add (
-      .a       (stage_q[SBase].ctx.integ),
+      .a       (base_from_q),
       .b       (base_term),
       .carry_in(1'b0),
       .sum     (base_sum)
@@ -437,6 +621,8 @@ module tqm_car
           sweep_off: '0,
           expired: 1'b0,
           base: '0,
+          avg_term: '0,
+          settled: 1'b0,
           mix: '0,
           init: slot.slot.init,
           save: slot.slot.save,
@@ -463,11 +649,26 @@ module tqm_car
         stage_q[SHold].hold   <= hold;
         stage_q[SHold].freeze <= freeze_q;
       end
+      if (at_cycle(TAvgStart, phase_q)) stage_q[SAvgStart].avg_term <= avg_start;
+      if (at_cycle(TAvgStart + 1, phase_q)) begin
+        stage_q[SAvgStart].settled <= (avg_apart_q[ApartW-1:FreqAgreeShift] == '0)
+            || (&avg_apart_q[ApartW-1:FreqAgreeShift] && |avg_apart_q[FreqAgreeShift-1:0]);
+      end
       if (at_cycle(TInteg, phase_q)) stage_q[SInteg].ctx.integ <= integ1_q;
       if (at_cycle(TCoarseUp, phase_q)) begin
         stage_q[SCoarseUp].ctx.coarse <= coarse_sum;
       end
       if (at_cycle(TBase, phase_q)) stage_q[SBase].base <= base_sum;
+      if (at_cycle(TAvgLead, phase_q)) begin
+        stage_q[SAvgLead].avg_term <= avg_lead;
+        if (avg_coast) begin
+          stage_q[SAvgLead].ctx.freq_avg1 <= avg1_coast_q;
+          stage_q[SAvgLead].ctx.freq_avg2 <= avg2_coast_q;
+        end else begin
+          stage_q[SAvgLead].ctx.freq_avg1 <= stage_q[SAvgLead].avg_term[FreqW-1:0];
+          stage_q[SAvgLead].ctx.freq_avg2 <= avg2_lag_q;
+        end
+      end
       if (at_cycle(TMix, phase_q)) stage_q[SMix].mix <= mix_round_q + stage_q[SMix].sweep_off;
     end
   end
@@ -670,6 +871,86 @@ module tqm_car
   end
 
   // ---------------------------------------------------------------------------
+  // Integrator averages, last steps
+  // ---------------------------------------------------------------------------
+  // I2 - W1 is formed from the unwrapped base + k, so the wrap of I2 comes
+  // back as 2^22 after the shift.
+  localparam int unsigned LeadW = AvgTermW + 1;
+  localparam logic [FreqW-1:0] WrapStep = 1 << (FreqW - FreqAvgShift);
+
+  logic signed [LeadW-1:0] avg1_lead_q;
+  logic        [FreqW-1:0] avg1_wrap_q;
+  // Only the two top bits of the sum are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [  FreqW:0] integ_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [FreqW-1:0] follow_pair_sum;
+  logic        [FreqW-1:0] follow_pair_carry;
+  logic        [FreqW-1:0] avg1_follow;
+  logic signed [FreqW-1:0] freq_avg1_q;
+  logic                    avg_keep;
+  logic        [LeadW-1:0] avg1_lead;
+
+  tqm_add_split #(
+      .Width(LeadW)
+  ) u_avg1_lead_add (
+      .a       (LeadW'(stage_q[SWr].avg_term)),
+      .b       (LeadW'(integ_term)),
+      .carry_in(1'b0),
+      .sum     (avg1_lead)
+  );
+
+  tqm_add_split #(
+      .Width(FreqW + 1)
+  ) u_integ_wide_add (
+      .a       ((FreqW + 1)'(stage_q[SWr].base)),
+      .b       ((FreqW + 1)'(integ_term)),
+      .carry_in(1'b0),
+      .sum     (integ_wide)
+  );
+
+  always_ff @(posedge clk) begin
+    if (at_cycle(TStep, phase_q)) begin
+      avg1_lead_q <= avg1_lead;
+      case (integ_wide[FreqW:FreqW-1])
+        2'b01:   avg1_wrap_q <= -WrapStep;
+        2'b10:   avg1_wrap_q <= WrapStep;
+        default: avg1_wrap_q <= '0;
+      endcase
+    end
+  end
+
+  tqm_csa #(
+      .Width(FreqW),
+      .Terms(3)
+  ) u_avg1_follow_csa (
+      .terms({stage_q[SWr].ctx.freq_avg1, FreqW'(avg1_lead_q >>> FreqAvgShift), avg1_wrap_q}),
+      .sum  (follow_pair_sum),
+      .carry(follow_pair_carry)
+  );
+
+  tqm_add_split #(
+      .Width(FreqW)
+  ) u_avg1_follow_add (
+      .a       (follow_pair_sum),
+      .b       (follow_pair_carry),
+      .carry_in(1'b0),
+      .sum     (avg1_follow)
+  );
+
+  always_ff @(posedge clk) begin
+    if (at_cycle(TStep + 1, phase_q)) begin
+      if (slope_third && !stage_q[SWr].hold && stage_q[SWr].mode == CAR_DD) begin
+        freq_avg1_q <= avg1_follow;
+      end else begin
+        freq_avg1_q <= stage_q[SWr].ctx.freq_avg1;
+      end
+    end
+  end
+
+  assign avg_keep = slope_third && (stage_q[SWr].hold ? stage_q[SWr].settled : stage_q[SWr].mode == CAR_DD);
+
+  // ---------------------------------------------------------------------------
   // Frequency and phase-jump detectors
   // ---------------------------------------------------------------------------
   fd_state_t                   fd_state;
@@ -762,6 +1043,8 @@ module tqm_car
     write_ctx.slope      = slope_q;
     write_ctx.slope_avg1 = avg1_q;
     write_ctx.slope_avg2 = avg2_q;
+    write_ctx.freq_avg1  = avg_keep ? freq_avg1_q : integ2_q;
+    write_ctx.freq_avg2  = avg_keep ? stage_q[SWr].ctx.freq_avg2 : integ2_q;
     write_ctx.fd         = fd_state;
     write_ctx.jump       = jump_next_q;
     write_ctx.jump_seen  = jump_seen_q;

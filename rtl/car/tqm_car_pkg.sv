@@ -33,7 +33,8 @@ package tqm_car_pkg;
   localparam int unsigned FdTermW = tqm_rcv_pkg::FdErrW + FdErrFrac - FdAidShiftMin;
   localparam int unsigned SlopeW = 24;  // cycles per symbol per symbol 2^-32
   localparam int unsigned SlopeShift = 6;
-  localparam int unsigned SlopeAvgShift = 8;  // slope averages for the coast
+  localparam int unsigned SlopeAvgShift = 10;  // slope averages for the coast
+  localparam int unsigned FreqAvgShift = 10;  // integrator averages for the coast
   localparam int unsigned SlopeAgree = 4096;  // coast on the averages within this of S
 
   // Aid shift a_f, the integrator takes fd_err 2^(16 - a_f). The cross
@@ -106,6 +107,8 @@ package tqm_car_pkg;
     tqm_rcv_pkg::fd_state_t    fd;
     logic                      jump_dir;
     logic                      jump_seen;
+    logic signed [FreqW-1:0]   freq_avg2;
+    logic signed [FreqW-1:0]   freq_avg1;
     logic signed [SlopeW-1:0]  slope_avg2;
     logic signed [SlopeW-1:0]  slope_avg1;
     logic signed [SlopeW-1:0]  slope;
