@@ -241,7 +241,11 @@ in CI and record their verdict without failing it.
   freeze, and treating a 9 dB drop as an impulse lost the warm relock of
   `dropout_ci` channel 0. Neither was built. Under 6% square hum the 1 MBd
   256-QAM channel goes to WARM on most hum edges, where the amplitude steps
-  by 12%, and the phase-jump detector reports the edges as jumps.
+  by 12%, and the phase-jump detector reports the edges as jumps. A faster
+  gain loop does not help: with `agc_shift` 9 or 8 the same channel still
+  went to WARM 6 and 5 times in 30,000 symbols on the model, because the
+  short error average, with its time constant of 32 symbols, crosses the
+  loss level before the gain loop follows the step.
 - A 20 us burst at 20 dB in the WARM that follows a dropout makes the 64-
   and 256-QAM channels at 7 MBd fail their warm attempt, and they relock
   through COLD (`burst_warm_ci`). The 1 MBd channels relock through WARM.
