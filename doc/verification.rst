@@ -851,33 +851,42 @@ harness fault. The tests of the group are listed below with the target
 that each missed on the design of this revision. Every one of them matched
 the model beat for beat.
 
-==============  ==============================================================
-Test            Target missed
-==============  ==============================================================
-mer_cl1_ci      256-QAM at 7 MBd never locks (Section 4.6)
-mer_cl2_ci      256-QAM at 7 MBd and at 1 MBd never lock
-mer_cl3_ci      256-QAM at 7 MBd never locks, and the MER register of 64-QAM
-                at 1 MBd reads 0.59 dB below the reference
-mer_refl_ci     256-QAM and 64-QAM at 7 MBd never lock
-mer_micro_ci    256-QAM at 7 MBd never locks, and the MER register of
-                256-QAM at 1 MBd reads 0.51 dB below the reference
-pullin_ci       the 256-QAM channel at -2 % never locks within the run of
-                50,000 symbols. The other 15 lock after 3,073 to 30,144
-fm_ci           the 1 MBd channel with FM never locks, so its MER pair has
-                no beats
-echo_sweep_ci   the 256-QAM channels at +5 % and -5 % never lock. The 64-QAM
-                channels lock after 19,592 and 30,885 symbols
-phase_jump_ci   2 of the 8 jumps at 256-QAM are reported, 1 with the right
-                direction. At 16-QAM all 8 are reported, 6 with the right
-                direction. No false alarm
-level_step_ci   the two channels stepped once locked leave LOCKED at beat
-                19,033, when the freeze of the step reaches its longest
-                length (1,024 symbols), and stay in WARM to the end
-hum_ci          the square hum takes the channel out of lock at both rates,
-                at beat 12,959 at 7 MBd and 5,305 at 1 MBd. The MER cost of
-                every hum is at most 0.48 dB
-fm_impulse1_ci  neither 1 MBd channel leaves ACQUIRE under the FM
-==============  ==============================================================
+================  ==============================================================
+Test              Target missed
+================  ==============================================================
+mer_cl1_ci        256-QAM at 7 MBd never locks (Section 4.6)
+mer_cl2_ci        256-QAM at 7 MBd and at 1 MBd never lock
+mer_cl3_ci        256-QAM at 7 MBd never locks, and the MER register of 64-QAM
+                  at 1 MBd reads 0.59 dB below the reference
+mer_refl_ci       256-QAM and 64-QAM at 7 MBd never lock
+mer_micro_ci      256-QAM at 7 MBd never locks, and the MER register of
+                  256-QAM at 1 MBd reads 0.51 dB below the reference
+pullin_ci         the 256-QAM channel at -2 % never locks within the run of
+                  50,000 symbols. The other 15 lock after 3,073 to 30,144
+fm_ci             the 1 MBd channel with FM never locks, so its MER pair has
+                  no beats
+echo_sweep_ci     the 256-QAM channels at +5 % and -5 % never lock. The 64-QAM
+                  channels lock after 19,592 and 30,885 symbols
+phase_jump_ci     2 of the 8 jumps at 256-QAM are reported, 1 with the right
+                  direction. At 16-QAM all 8 are reported, 6 with the right
+                  direction. No false alarm
+level_step_ci     the two channels stepped once locked leave LOCKED at beat
+                  19,030, when the freeze of the step reaches its longest
+                  length (1,024 symbols), and relock through COLD. The 1 MBd
+                  channel stepped in acquisition locks after 22,529 symbols,
+                  beyond its bound
+hum_ci            the square hum takes the channel out of lock at both rates,
+                  at beat 12,959 at 7 MBd and 5,305 at 1 MBd. The MER cost of
+                  every hum is at most 0.48 dB
+fm_impulse1_ci    neither 1 MBd channel leaves ACQUIRE under the FM
+burst_warm_ci     the 64- and 256-QAM channels at 7 MBd fail the warm attempt
+                  in which the burst falls and relock through COLD, so COLD
+                  reads 1. Both 1 MBd channels relock through WARM
+level_step_pm_ci  every channel stepped once locked (+10 and -10 dB, 1 and
+                  7 MBd) loses lock after the freeze of the step and relocks
+                  through COLD, so LOCK_LOSS reads 1. The channels stepped in
+                  acquisition lock after at most 10,241 symbols
+================  ==============================================================
 
 The loss of lock after a dropout can be declared a beat or two before the
 dropout's own beat, because the gain control sees the blanked samples up to
