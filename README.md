@@ -131,7 +131,7 @@ at revision 2ed81ec and was not rerun on them since.
 | Sweep out of a quarter-turn false lock at +18% | within 400,000 symbols | LOCKED after 81,569 and 79,329 symbols, after 7 COLD visits each | `make test-top-long` (`false_lock`) |
 | 90-degree phase jump, 16 and 256-QAM | reported (with its direction, in the specification) | CI case: 10 of 16 jumps reported, 7 with the right direction (8 of 8 at 16-QAM, 2 of 8 at 256-QAM). Long cases (0e8ee3e and 2ed81ec): 16-QAM 18 of 18 (12 right), 256-QAM 21 of 36 (11 right). Jumps at random fractions of a symbol (`jump_frac_ci`): 16-QAM 4 of 4 reported (2 right), 64-QAM 8 of 8 (6 right), 256-QAM 1 of 4 (wrong direction). No false alarm in 376,458 locked symbols of `phase_jump_fa` | `make test` (`phase_jump_ci`, `jump_frac_ci`, group known), `make test-top-long` |
 | Quarter-turn false lock, 16-QAM at +-14% and +-15% with the sweep at 0 | never LOCKED on the alias | never LOCKED, COLD counted on all four channels; true locks of the same case at +2% and +-10% pass the check | `make test` (`band_edge_ci`, `band_pass_ci`) |
-| Output beats against the bit-exact model | every beat of every channel | every beat of the 31 top-level CI tests and of the 13 known tests matches | `make test` |
+| Output beats against the bit-exact model | every beat of every channel | every beat of the 31 top-level CI tests and of the 13 known tests matched before the burst rules of this revision. After them, smoke16, impulse_ci, fm_impulse7_ci, dropout_ci, cold_early_ci, level_step_ci, hum_ci and the six new burst and level-step tests were rerun and match; the full set was not rerun | `make test` |
 | Setup slack at 2083 ps, ASAP7 slow corner | no negative slack | +64.4 ps worst, no failing endpoint, 457,444 cells, 96,362 registers, 94,352 um^2 | `make synth` |
 | Layout at 2083 ps, whole design, setup at WC and hold at BC | every net routed, no router DRC violation, no negative slack | 514,978 cells and 18 RAM macros, 100,056 um^2 at 42.2% utilisation; setup +42.2 ps (WC), hold +12.1 ps (BC) and +39.1 ps (WC); 0 DRC violations, 0 unrouted nets, 0 opens; 923 s on four cores | `make pnr` |
 | Netlist equal to the RTL | each routed netlist proved | every unit of the synthesized design proved in place, with the other units as black boxes, and the top level over the nine unit boxes: 10 of 10 proofs passed, 7,275 to 153,901 cells each, 12 minutes with synthesis. The flat netlist of 457,444 cells gave no answer within 2,400 s, and the routed netlist was not proved | `make eq-units`, `make eq` |
