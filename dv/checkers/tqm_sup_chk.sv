@@ -9,6 +9,11 @@ module tqm_sup_chk
     input logic                     clk,
     input logic                     rst_n,
     input logic                     slot_valid,
+    input logic                     slot_init,
+    input logic                     gate_valid,
+    input logic                     gate_freeze,
+    input logic                     rd_valid,
+    input logic       [SupCtxW-1:0] rd_data,
     input logic                     beat_valid,
     input logic                     st_valid,
     input sup_state_e               st_state,
@@ -40,16 +45,44 @@ module tqm_sup_chk
       slot_valid |-> ##TSupWr (st_valid && wr_valid));
 
   // ---------------------------------------------------------------------------
+  // Count of a frozen symbol
+  // ---------------------------------------------------------------------------
+  // A frozen symbol writes back the count it read, or 0 on a change of state
+  sup_ctx_t written;
+  sup_ctx_t read_back;
+
+  assign written   = sup_ctx_t'(wr_data);
+  assign read_back = sup_ctx_t'(rd_data);
+
+  localparam int unsigned GateAge = TSupWr - TGate;
+  localparam int unsigned ReadAge = TSupWr - TSupRd - 1;
+
+  logic   [GateAge-1:0] frozen_age_q;
+  logic   [ TSupWr-1:0] init_age_q;
+  logic   [ReadAge-1:0] read_age_q;
+  timer_t               timer_age_q  [ReadAge];
+
+  always_ff @(posedge clk) begin
+    frozen_age_q   <= {frozen_age_q[GateAge-2:0], gate_valid && gate_freeze};
+    init_age_q     <= {init_age_q[TSupWr-2:0], slot_valid && slot_init};
+    read_age_q     <= {read_age_q[ReadAge-2:0], rd_valid};
+    timer_age_q[0] <= read_back.timer;
+    for (int k = 1; k < ReadAge; k++) timer_age_q[k] <= timer_age_q[k-1];
+  end
+
+  a_timer_paused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid && frozen_age_q[GateAge-1] && read_age_q[ReadAge-1] && !init_age_q[TSupWr-1]
+      |-> written.timer == '0 || written.timer == timer_age_q[ReadAge-1]);
+
+  // ---------------------------------------------------------------------------
   // Band-edge check of the metrics, written for the next symbol
   // ---------------------------------------------------------------------------
-  sup_ctx_t written;
-  longint   band_diff;
-  longint   band_sum;
-  longint   band_term;
-  longint   band_error;
-  logic     band_ref;
-
-  assign written = sup_ctx_t'(wr_data);
+  longint band_diff;
+  longint band_sum;
+  longint band_term;
+  longint band_error;
+  logic   band_ref;
 
   always_comb begin
     band_diff  = longint'(band_hi) - longint'(band_lo);
@@ -137,6 +170,11 @@ bind tqm_sup tqm_sup_chk u_sup_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .slot_valid  (slot.valid),
+    .slot_init   (slot.slot.init),
+    .gate_valid  (gate.valid),
+    .gate_freeze (gate.gate.freeze),
+    .rd_valid    (seg.rd_valid),
+    .rd_data     (seg.rd_data),
     .beat_valid  (beat.valid),
     .st_valid    (csr.st_valid),
     .st_state    (csr.st_state),
