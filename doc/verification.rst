@@ -851,33 +851,42 @@ harness fault. The tests of the group are listed below with the target
 that each missed on the design of this revision. Every one of them matched
 the model beat for beat.
 
-==============  ==============================================================
-Test            Target missed
-==============  ==============================================================
-mer_cl1_ci      256-QAM at 7 MBd never locks (Section 4.6)
-mer_cl2_ci      256-QAM at 7 MBd and at 1 MBd never lock
-mer_cl3_ci      256-QAM at 7 MBd never locks, and the MER register of 64-QAM
-                at 1 MBd reads 0.59 dB below the reference
-mer_refl_ci     256-QAM and 64-QAM at 7 MBd never lock
-mer_micro_ci    256-QAM at 7 MBd never locks, and the MER register of
-                256-QAM at 1 MBd reads 0.51 dB below the reference
-pullin_ci       the 256-QAM channel at -2 % never locks within the run of
-                50,000 symbols. The other 15 lock after 3,073 to 30,144
-fm_ci           the 1 MBd channel with FM never locks, so its MER pair has
-                no beats
-echo_sweep_ci   the 256-QAM channels at +5 % and -5 % never lock. The 64-QAM
-                channels lock after 19,592 and 30,885 symbols
-phase_jump_ci   2 of the 8 jumps at 256-QAM are reported, 1 with the right
-                direction. At 16-QAM all 8 are reported, 6 with the right
-                direction. No false alarm
-level_step_ci   the two channels stepped once locked leave LOCKED at beat
-                19,033, when the freeze of the step reaches its longest
-                length (1,024 symbols), and stay in WARM to the end
-hum_ci          the square hum takes the channel out of lock at both rates,
-                at beat 12,959 at 7 MBd and 5,305 at 1 MBd. The MER cost of
-                every hum is at most 0.48 dB
-fm_impulse1_ci  neither 1 MBd channel leaves ACQUIRE under the FM
-==============  ==============================================================
+================  ==============================================================
+Test              Target missed
+================  ==============================================================
+mer_cl1_ci        256-QAM at 7 MBd never locks (Section 4.6)
+mer_cl2_ci        256-QAM at 7 MBd and at 1 MBd never lock
+mer_cl3_ci        256-QAM at 7 MBd never locks, and the MER register of 64-QAM
+                  at 1 MBd reads 0.59 dB below the reference
+mer_refl_ci       256-QAM and 64-QAM at 7 MBd never lock
+mer_micro_ci      256-QAM at 7 MBd never locks, and the MER register of
+                  256-QAM at 1 MBd reads 0.51 dB below the reference
+pullin_ci         the 256-QAM channel at -2 % never locks within the run of
+                  50,000 symbols. The other 15 lock after 3,073 to 30,144
+fm_ci             the 1 MBd channel with FM never locks, so its MER pair has
+                  no beats
+echo_sweep_ci     the 256-QAM channels at +5 % and -5 % never lock. The 64-QAM
+                  channels lock after 19,592 and 30,885 symbols
+phase_jump_ci     2 of the 8 jumps at 256-QAM are reported, 1 with the right
+                  direction. At 16-QAM all 8 are reported, 6 with the right
+                  direction. No false alarm
+level_step_ci     the two channels stepped once locked leave LOCKED at beat
+                  19,030, when the freeze of the step reaches its longest
+                  length (1,024 symbols), and relock through COLD. The 1 MBd
+                  channel stepped in acquisition locks after 22,529 symbols,
+                  beyond its bound
+hum_ci            the square hum takes the channel out of lock at both rates,
+                  at beat 12,959 at 7 MBd and 5,305 at 1 MBd. The MER cost of
+                  every hum is at most 0.48 dB
+fm_impulse1_ci    neither 1 MBd channel leaves ACQUIRE under the FM
+burst_warm_ci     the 64- and 256-QAM channels at 7 MBd fail the warm attempt
+                  in which the burst falls and relock through COLD, so COLD
+                  reads 1. Both 1 MBd channels relock through WARM
+level_step_pm_ci  every channel stepped once locked (+10 and -10 dB, 1 and
+                  7 MBd) loses lock after the freeze of the step and relocks
+                  through COLD, so LOCK_LOSS reads 1. The channels stepped in
+                  acquisition lock after at most 10,241 symbols
+================  ==============================================================
 
 The loss of lock after a dropout can be declared a beat or two before the
 dropout's own beat, because the gain control sees the blanked samples up to
@@ -922,6 +931,17 @@ outputs over 4,999 beats, against 31.15 dB of the floating-point receiver.
 the sweep on for the pull-in and echo cases and off for ``pullin_cross``. The model matches the design beat for
 beat on every CI test, and these cases run for hours on the design, so their
 figures in the README come from the model and are marked so.
+
+``make model-burst`` runs ``burst_lead7`` and ``burst_lead1`` on the model
+against their twins ``burst_lead7_quiet`` and ``burst_lead1_quiet``, which
+hold the same bursts 200 dB down, so both runs agree up to the first symbol
+that a burst reaches. For every channel it prints the first beat and the
+first held state word that differ, the first frozen symbol, the unfrozen
+symbols whose beat the burst reached, and the unfrozen symbols whose
+interpolant pair carried a burst part at or above the long power average.
+It then runs ``burst_coast7_40`` and ``burst_coast7``, eleven 256-QAM
+channels at 7 MBd with a 40 or 100 us burst at 20 dB once locked, and the
+long ``impulse`` case, and prints the ERASURE runs of every channel.
 
 4.6 Echo Channels
 -----------------
@@ -1158,9 +1178,15 @@ Option                     Check on every channel of the run
                            clear at most N symbols after its start
 ``--relock-within N``      LOCKED again at most N symbols after that loss, 0
                            for any time before the end of the run
+``--relock-bursts``        each impulse burst judged by the two bounds above
+                           as a dropout is
 ``--erasures``             ERASURE on every beat from 8 symbols after the start
                            of each burst of 20 dB or more to its end, and on at
                            least one beat near it
+``--held-state``           every frozen slot of the model in the same state as
+                           the slot before it leaves the loop, gain, tap and
+                           measure state of the model as it found it (see
+                           below)
 ``--phase-jumps W``        a PHASE_JUMP beat at most W symbols after each listed
                            jump, with the direction of STATE bit 8 read right
                            after the beat, and every other PHASE_JUMP beat
@@ -1179,6 +1205,16 @@ Option                     Check on every channel of the run
 ``--cold-from STATE``      at least one change from STATE to COLD without a
                            divergence, from the same trace
 =========================  ====================================================
+
+The held-state check reads the model after every symbol. The gain, long
+power average, band-edge powers, timing integrator, carrier slope and its
+averages, frequency and jump detector state, CMA cost and short error
+average must not move in a frozen slot. The FFE and DFE taps may take the
+update of the last unfrozen symbol in the first frozen slot of a run, and
+the MER window and the sequencer count may only restart from 0. The check
+fails when no frozen slot was seen. The design's own state is not read
+there, and it agrees with the model through the beat scoreboard, which
+matches every beat that follows the burst.
 
 With either of the last two options the harness reads DIVERGE and then STATE
 of every channel of the run in rounds of at most 32 cycles, which is less
@@ -1232,6 +1268,22 @@ echo_sweep         long   the same, LOCKED within 100,000 symbols
 impulse_ci         ci     ``impulse_ci``, bursts of 1 and 5 us at 20 dB,
                           channel stays LOCKED, ERASURE over the bursts
 impulse            long   ``impulse``, the same with a 10 dB burst as well
+burst_hold_ci      ci     ``burst_lead7``, 5 us bursts of 20, 12 and 10 dB
+                          at 16-, 64- and 256-QAM and 7 MBd, channel stays
+                          LOCKED, every burst counted, frozen slots hold
+                          the model's state
+burst_track_ci     ci     ``burst_track``, 20 dB bursts in TRACK at 64- and
+                          256-QAM, 1 and 7 MBd, LOCKED without COLD
+burst_warm_ci      known  ``burst_warm``, 10 us dropout once locked and a
+                          20 dB burst in the WARM that follows, LOCKED again
+                          within 20,000 symbols without COLD
+burst_coast_ci     ci     six channels of ``burst_coast7``, 256-QAM at
+                          7 MBd with a 100 us burst at 20 dB, channel stays
+                          LOCKED
+burst_long_ci      ci     ``burst_long``, 20 dB bursts of 200 us at 7 MBd
+                          and 1.5 ms at 1 MBd, longer than the longest
+                          freeze, WARM counted and LOCKED again within 20,000
+                          symbols of the loss
 phase_jump_ci      known  ``phase_jump_ci``, +90 and -90 degrees at 16- and
                           256-QAM, each reported with its direction
 phase_jump_p90,    long   nine jumps of one sign on each channel
@@ -1248,6 +1300,9 @@ phase_jump_fa31    long   ``phase_jump_fa31``, the false-alarm run at 16-,
                           64- and 256-QAM and 31.4 dB
 level_step_ci      known  ``level_step``, +10 dB from -24 dBFS in acquisition
                           and once locked, channel locks and stays LOCKED
+level_step_pm_ci   known  ``level_step_pm``, +10 and -10 dB from -18 dBFS in
+                          acquisition and once locked, 1 and 7 MBd, channel
+                          locks and stays LOCKED, no loss of lock counted
 hum_ci             known  ``hum_ci``, 6 % sine, triangle and square hum, MER
                           printed against a channel without hum, at most
                           1 dB apart

@@ -71,6 +71,7 @@ constexpr int64_t kTapEnergyLow      = 256;
 constexpr int64_t kCmaCostHigh       = 16384;
 constexpr int64_t kDivMax            = 511;      // 9-bit div field
 constexpr int64_t kFrozenMax         = 4095;     // 12-bit frozen field
+constexpr int64_t kTimerMax          = 0xFFFFFF; // 24-bit timer field
 
 // -----------------------------------------------------------------------------
 // Frequency detector
@@ -139,7 +140,9 @@ constexpr int kFdKiMore[5]           = {0, 0, 0, 4, 0};     // ki_shift more in 
 // -----------------------------------------------------------------------------
 constexpr int kSlopeShift            = 6;
 constexpr int kSlopeWidth            = 24;
-constexpr int kSlopeAvgShift         = 8;        // slope averages for the coast
+constexpr int kSlopeAvgShift         = 10;       // slope averages for the coast
+constexpr int kFreqAvgShift          = 10;       // integrator averages for the coast
+constexpr int64_t kFreqAgree         = 1 << 19;  // coast on the averages within this of I
 constexpr int64_t kSlopeAgree        = 4096;     // coast on the averages within this of S
 constexpr int kBandInShift           = 8;        // rnd of the edge power
 constexpr int kBandAvgShift          = 8;        // Bhi and Blo averages
