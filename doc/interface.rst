@@ -238,7 +238,9 @@ Offset  Name         Access  Description
 ======  ===========  ======  ==============================================
 0x00    STATE        RO      2:0 sequencer state, 4 LOCKED, 5 SAVED_VALID,
                              6 ENABLED, 7 RESTART_PENDING, 8 direction
-                             of the last phase jump (1 for +90 degrees)
+                             of the last phase jump (1 for +90 degrees),
+                             9 DIR_VALID (1 when bit 8 holds a valid
+                             direction of the last phase jump)
 0x04    MER          RO      15:0 MER of the last complete window, Q8.8 dB
 0x08    CAR_FREQ     RO      fine carrier frequency, Datapath Specification
 0x0C    TIM_FREQ     RO      timing loop integrator

@@ -112,6 +112,7 @@
 #define TQM_STATE_ENABLED       (1u << 6)
 #define TQM_STATE_RESTART       (1u << 7)
 #define TQM_STATE_JUMP_PLUS     (1u << 8)
+#define TQM_STATE_DIR_VALID     (1u << 9)
 #define TQM_SEQ_OFF             0u
 #define TQM_SEQ_ACQUIRE         1u
 #define TQM_SEQ_TRACK           2u

@@ -122,11 +122,12 @@ Field             Bits  Signed  Meaning
 ``slope_avg2``    24    yes     second average A2 of the slope, unit of S
 ``jump_seen``     1     no      ``phase_jump`` of the channel's previous symbol
 ``jump_dir``      1     no      ``phase_dir`` of the channel's previous symbol
+``jump_valid``    1     no      ``phase_dir_valid`` of the channel's previous symbol
 ``fd``            177   mixed   frequency detector state ``fd_state_t``
-``jump``          197   mixed   phase-jump detector state ``jump_state_t``
+``jump``          283   mixed   phase-jump detector state ``jump_state_t``
 ================  ====  ======  =====================================================
 
-The segment is 600 bits wide (``CarCtxW``), so a 16-channel build holds it in
+The segment is 687 bits wide (``CarCtxW``), so a 16-channel build holds it in
 macros. The mixer's f_c of the channel is always the ``coarse`` field rounded
 to 24 bits plus the sweep offset of the slot that wrote it, because both are
 written in every slot.
@@ -167,8 +168,8 @@ sweep       TCarRd+1  none                       none
 ==========  ========  =========================  ============================
 
 The frequency detector takes y and the ``fd`` state read at TCarRd, and the
-jump detector takes pd and the slicer error e of this symbol and the ``jump``
-state. Both finish
+jump detector takes pd, the slicer error e and ``qam`` of this symbol and the
+``jump`` state. Both finish
 after TMet, so their results enter the segment at TCarWr and reach the loop
 and the metrics at the channel's next slot. The sweep control takes the
 channel, ``slot.mode.state``, ``cfg.sweep``, ``cfg.rate_ratio``, the
@@ -336,8 +337,9 @@ Context Write and Outputs
 
 At TCarWr the segment is written with ``phi`` = phi1, ``integ`` = I2,
 ``coarse`` = F1, ``slope`` = S', ``slope_avg1`` = A1', ``slope_avg2`` = A2',
-the next states of both detectors and their ``phase_jump`` and
-``phase_dir`` in ``jump_seen`` and ``jump_dir``. On a slot
+the next states of both detectors and their ``phase_jump``,
+``phase_dir`` and ``phase_dir_valid`` in ``jump_seen``, ``jump_dir`` and
+``jump_valid``. On a slot
 with ``save`` set, ``save_fine`` = I2 and ``save_coarse`` = F1; otherwise
 both keep the values read at TCarRd (0 on a slot with ``init`` set). The
 saved and stored coarse frequencies never include the sweep offset.
@@ -348,12 +350,13 @@ The outputs to the other units are the following:
   every slot,
 - ``met.car_freq`` = I1, the integrator after the offload and before the loop
   update, as a 32-bit two's complement word at TMet,
-- ``met.fd_lock`` = fd_lock0, and ``met.phase_jump`` and ``met.phase_dir``
-  equal ``jump_seen`` and ``jump_dir`` of the segment read, at TMet,
+- ``met.fd_lock`` = fd_lock0, and ``met.phase_jump``, ``met.phase_dir``
+  and ``met.phase_dir_valid`` equal ``jump_seen``, ``jump_dir`` and
+  ``jump_valid`` of the segment read, at TMet,
 - ``met.sweep_expired`` = ``expired`` of the sweep control for the slot, at
   TMet.
 
-``met.fd_lock``, ``met.phase_jump`` and ``met.phase_dir`` therefore describe
+``met.fd_lock`` and the three jump outputs therefore describe
 the channel's previous symbol, one symbol later than the detectors raise them.
 ``met.sweep_expired`` describes the slot itself, because the sweep control
 finishes at TCarRd + 6.

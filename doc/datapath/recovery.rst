@@ -392,13 +392,24 @@ phase error pd of the carrier chapter while the channel is LOCKED. A
 90-degree jump of the carrier leaves the decisions turned by a quarter and
 the smoothed error at rest, because the constellation is symmetric under
 that turn. Only the symbols whose matched-filter and FFE span contains the
-jump carry it. A symbol with a part F of its filtered energy after a
-+90-degree jump is turned by atan(F / (1 - F)), which gives a burst of large
-slicer errors over two to five symbols. The raw error of the burst is
-positive while F < 1/2 and negative once the decision has flipped, and the
-order is reversed for a -90-degree jump. The detector finds the burst in the
-error energy of three symbols against its running mean and takes the
-direction from the sign of a four-symbol doublet of pd around the burst.
+jump carry it. Each of them holds its own symbol turned part way plus cross
+terms of its neighbours, so their slicer errors rise together over four to
+eight symbols. The detector finds that burst as the error energy of a
+six-symbol window against the running mean of the energy that has left the
+window.
+
+A symbol with a part F of its filtered energy after a +90-degree jump is
+turned by θ = atan(F / (1 - F)). The same sample is the next symbol turned
+by -(90 - θ), so one symbol does not show the direction, and only the order
+of the turned symbols does. Since pd = imag(e conj(a)) / 16 for the decision
+a, pd is the turn of a symbol against its own decision. A jump that falls
+between two symbol instants turns the earlier symbol forward in the old
+frame and the later one backward in the new frame, and the two largest
+energies of the window then lie on adjacent symbols whose pd have opposite
+signs. The detector gives the direction from the sign of the older pd in
+that case only, and marks it with ``phase_dir_valid``. A jump close to a
+symbol instant turns one symbol by about 45 degrees and its neighbours by a
+few degrees only, so no pair is found and the direction is not given.
 
 State
 ^^^^^
@@ -409,127 +420,138 @@ significant bit down. All fields are 0 after reset and on a cleared slot.
 ==========  ==================  ==============================================
 Field       Format              Meaning
 ==========  ==================  ==============================================
-``x``       4 x signed 12       narrowed phase errors, x[0] newest
-``u``       4 x unsigned 20     error energies, u[0] newest
+``x``       6 x signed 12       narrowed phase errors, x[0] newest
+``u``       6 x unsigned 20     error energies, u[0] newest
 ``mag``     unsigned 28         running mean M of u, 8 fraction bits
-``peak``    unsigned 21         largest energy sum P of the watch
+``turn``    unsigned 20         running mean A of \|x\|, 8 fraction bits
+``peak``    unsigned 22         largest window energy P of the watch
 ``up``      1 bit               direction at P
+``valid``   1 bit               direction found at P
 ``watch``   unsigned 3          watch count W
 ``hold``    unsigned 5          hold-off count H
 ``fill``    unsigned 11         active symbols since clear, up to 1,024
 ==========  ==================  ==============================================
 
-The word is 197 bits wide (``JumpStateW``). x[0] and u[0] are in the least
+The word is 283 bits wide (``JumpStateW``). x[0] and u[0] are in the least
 significant bits of their fields.
 
 Update
 ^^^^^^
 
-``clear`` is high on a slot with ``init`` set, a carrier mode other than
-CAR_DD or a sequencer state other than LOCKED, and ``hold`` is
-``gate.freeze``. A cleared slot returns the reset state, a held slot returns
-the state unchanged, and neither reports a jump. Otherwise the symbol gives
+The block takes the state, pd, e and ``qam``. ``clear`` is high on a slot
+with ``init`` set, a carrier mode other than CAR_DD or a sequencer state
+other than LOCKED, and ``hold`` is ``gate.freeze``. A cleared slot returns
+the reset state, a held slot returns the state unchanged, and neither
+reports a jump. Otherwise the symbol gives
 
   x = rsat(pd, 2, 12),   a = rsat(e.i, 2, 12),   b = rsat(e.q, 2, 12)
 
   u = (a\ :sup:`2` + b\ :sup:`2`) >> 4
 
-and with the stored words
+The window holds the new symbol and the five newest stored ones, w[0] = u
+and w[i] = u[i - 1], z[0] = x and z[i] = x[i - 1] for i = 1 to 5. The
+oldest stored symbol leaves the window and enters the means:
 
-  S = u[0] + u[1] + u[2]
+  S = w[0] + w[1] + w[2] + w[3] + w[4] + w[5]
 
-  D = x[3] + x[2] - x[0] - x
+  M' = M + asr(256 u[5] - M, 8)
 
-  M' = M + asr(256 u[3] - M, 8)
+  A' = A + asr(256 \|x[5]\| - A, 8)
 
   fill' = min(fill + 1, 1024)
 
-S is the energy of the three symbols centred on u[1], and D is the doublet
-of the two symbols before that centre against the two after it. M follows
-the energy that leaves the stored words, so the burst does not raise its
-own threshold. The watch starts when
+so the burst does not raise its own threshold. The pair is found from the
+two largest energies of the window. i0 is the index of the largest w[i]
+and i1 the index of the largest w[i] with i other than i0, each the
+smallest index among equal values. With o = max(i0, i1) and
+n = min(i0, i1), the older and the newer symbol of the two,
 
-  (W = 0) and (H = 0) and (fill' = 1024) and (256 S > 20 M') and (S > 64)
+  pair = (o = n + 1) and (z[o] z[n] < 0) and (256 \|z[o]\| > 2 A') and
+  (256 \|z[n]\| > 2 A') and (``qam`` is 16- or 64-QAM)
 
-and then W' = 4, P' = S and ``up``' = (D > 0). While W > 0, W' = W - 1, and
-P' = S and ``up``' = (D > 0) when S > P. A jump is reported in the symbol
-with W = 1:
+  dir = pair and (z[o] > 0)
 
-  ``phase_jump`` = (W = 1),   ``phase_dir`` = ``phase_jump`` and ``up``'
+The watch starts when
 
-so ``phase_dir`` is 1 for +90 degrees and 0 without a jump. The hold-off is
-H' = 16 after a report and max(H - 1, 0) otherwise. Finally the new x and u
-enter the stored words (x'[0] = x, x'[i] = x[i - 1], and the same for u).
+  (W = 0) and (H = 0) and (fill' = 1024) and (256 S > 28 M') and (S > 64)
 
-Threshold
-^^^^^^^^^
+and then W' = 6, P' = S, ``up``' = dir and ``valid``' = pair. While W > 0,
+W' = W - 1, and P' = S, ``up``' = dir and ``valid``' = pair when S > P. A
+jump is reported in the symbol with W = 1:
 
-The test 256 S > 20 M' asks for a three-symbol energy above 20 times the mean
-energy of one symbol, or 6.7 times its own mean. The mean settles within the
-1,024 symbols of the fill (to 98%). With a factor of 18 the detector gave 3
-false alarms in the locked symbols of ``phase_jump_fa``, and none with 20
-(see Limits). The floor of 64 stops a detection on quantization noise at a
-very high MER.
+  ``phase_jump`` = (W = 1)
+
+  ``phase_dir`` = ``phase_jump`` and ``up``'
+
+  ``phase_dir_valid`` = ``phase_jump`` and ``valid``'
+
+so ``phase_dir`` is 1 for +90 degrees, and both are 0 without a jump or
+without a valid direction. The hold-off is H' = 16 after a report and
+max(H - 1, 0) otherwise. Finally the new x and u enter the stored words
+(x'[0] = x, x'[i] = x[i - 1], and the same for u), and x[5] and u[5] are
+dropped.
+
+Thresholds
+^^^^^^^^^^
+
+The test 256 S > 28 M' asks for a six-symbol energy above 28 times the mean
+energy of one symbol, 4.7 times its own mean. The mean settles within the
+1,024 symbols of the fill (to 98%). At a factor of 26 the rule gave two
+false alarms in the floating-point receiver, one at 64-QAM in
+``phase_jump_fa31`` and one at 256-QAM in ``phase_jump_frac`` away from
+its jumps. Both were clusters of noise peaks with a window energy of 26.2
+and 26.9 times the mean and no turn of the decisions, the far tail of the
+six-symbol energy of the noise. The next highest window without a jump was
+23.8 times the mean, so 28 leaves a margin over both. The floor of 64 stops
+a detection on quantization noise at a very high MER.
+
+A pd of either sign above twice the mean of \|x\| is taken as a turn. The
+direction is left out at 32-, 128- and 256-QAM, where a turn of 20 to 70
+degrees carries even a corner point across several decision cells, so the
+sign of pd against the decision no longer follows the turn. In the
+floating-point runs below the pair rule at 256-QAM gave 0 of 5 directions
+right.
 
 Limits
 ^^^^^^
 
-A turn of +θ with the part F gives the same symbol as a turn of
--(90 - θ) with the part 1 - F, so one symbol does not show the direction,
-and only the order of the two lobes does. A jump close to a symbol instant
-turns that symbol by about 45 degrees, which gives an error of random sign,
-and its neighbours by a few degrees only. That is less than the noise and
-the intersymbol interference that the split adds. At 256-QAM the slicer
-error of a turned symbol is bounded by the decision cell, so the burst is
-weak against the noise.
+At 256-QAM the slicer error of a turned symbol is bounded by its decision
+cell, so a turned symbol carries at most about 5.4 times the mean error
+energy at 31.4 dB, against 20 to 150 times at 16-QAM. A jump near a symbol
+instant spreads that energy over about eight symbols, and part of these
+jumps stays below a threshold that keeps the noise of the clean runs out.
 
-The shape of a jump was measured on the bit-exact model in the locked
-symbols of ``phase_jump_ci``, ``phase_jump_p90`` and ``phase_jump_m90`` (26
-jumps at 16-QAM and 25 dB Es/N0, 44 at 256-QAM and 31.4 dB), whose stimulus
-places every jump at the peak of a transmitted pulse, and on
-``phase_jump_fa`` without jumps (197,957 locked symbols at 16-QAM and
-178,501 at 256-QAM, 7 MBd). The floating-point receiver gave the same shapes
-on ``phase_jump_ci``. The error energy is S over 3 M', here with the mean
-taken over the 64 symbols before. The direction was taken as the sign of a
-kernel of +1 over the older and -1 over the newer half, 2 to 16 symbols
-long, at the largest of 5 positions around the jump. The following table
-gives the results.
+The rule was measured in the floating-point receiver over the locked
+symbols of ``phase_jump_ci``, ``phase_jump_frac_ci``, ``phase_jump_p90``,
+``phase_jump_m90`` and ``phase_jump_frac`` (jumps on symbol instants and
+at random fractions of a symbol, 16-QAM at 25 and 31.4 dB, 64- and 256-QAM
+at 31.4 dB), and over ``phase_jump_fa`` and ``phase_jump_fa31`` without
+jumps (residual FM of 100 kHz peak to peak). A jump counts as reported when
+a report follows it within 64 symbols, and every other report is a false
+alarm. The following table gives the results of
+``dv/stim/tqm_jump_study.py`` with ``--rule fixed``.
 
-=======================================  ==============  ==============
-Measure                                  16-QAM          256-QAM
-=======================================  ==============  ==============
-Largest error energy near a jump         6.8 to 23.7     2.5 to 39
-Jumps with an error energy below 7       2 of 26         29 of 44
-Largest error energy without a jump      6.3             5.9
-Jumps given the right direction          11 to 17 of 26  16 to 21 of 44
-=======================================  ==============  ==============
+=======================================  ==============  ==============  ==============
+Measure                                  16-QAM          64-QAM          256-QAM
+=======================================  ==============  ==============  ==============
+Jumps reported                           39 of 39        20 of 23        44 of 59
+Directions given (``phase_dir_valid``)   8               4               0
+Directions given and right               7 of 8          4 of 4          none given
+False alarms in the locked symbols       0 in 638,443    0 in 512,546    0 in 681,087
+=======================================  ==============  ==============  ==============
 
-The detector was run on the same cases in the top-level tests, where every
-beat matched the bit-exact model. The following table gives the jumps
-reported within 64 symbols, those with the right direction, and the reports
-without a jump.
-
-==============================  ==============  ==============
-Case                            16-QAM          256-QAM
-==============================  ==============  ==============
-``phase_jump_ci``, reported     8 of 8          2 of 8
-``phase_jump_ci``, direction    6 of 8          1 of 8
-p90 and m90, reported           18 of 18        21 of 36
-p90 and m90, direction          12 of 18        11 of 36
-``phase_jump_fa``, reports      0               0
-==============================  ==============  ==============
-
-The detector therefore reports every jump of these cases at 16-QAM and about
-half at 256-QAM, and the direction it gives for a jump at a symbol instant
-is little better than chance.
+The rule therefore reports every 16-QAM jump of these cases and three
+quarters of the 256-QAM ones, and gives a direction for about a fifth of
+the jumps at 16- and 64-QAM.
 
 Pipeline
 ^^^^^^^^
 
-The block returns the next state, ``phase_jump`` and ``phase_dir``
-LJump = 4 cycles after the input strobe. The slicer error is taken with its
-own strobe at TSlc, two cycles ahead of pd, and its energy is ready for the
-second stage.
+The block returns the next state, ``phase_jump``, ``phase_dir`` and
+``phase_dir_valid`` LJump = 6 cycles after the input strobe. The slicer
+error is taken with its own strobe at TSlc, two cycles ahead of pd, and its
+energy is ready for the second stage. The next state enters the carrier
+segment at cycle 54.
 
 Sequencer Recovery
 ~~~~~~~~~~~~~~~~~~
@@ -862,33 +884,35 @@ The three blocks have flat ports, because the carrier unit wires them
 internally. The following table lists the ports of each block besides
 ``clk`` and ``rst_n``.
 
-=================  =========  =============================  ===================
-Port               Direction  Type                           Block
-=================  =========  =============================  ===================
-``in_valid``       in         logic                          all
-``state_in``       in         ``fd_state_t``                 fd
-``y``              in         ``cplx_t``                     fd
-``qam``            in         ``qam_e``                      fd
-``clear``          in         logic                          fd, jump
-``hold``           in         logic                          fd, jump
-``out_valid``      out        logic                          all
-``state_out``      out        ``fd_state_t``                 fd
-``fd_err``         out        signed 16                      fd
-``fd_lock``        out        logic                          fd
-``ch``             in         ``logic [ChW-1:0]``            sweep
-``sup_state``      in         ``sup_state_e``                sweep
-``fd_lock``        in         logic                          sweep
-``sweep``          in         ``cfg_sweep_t``                sweep
-``rate_ratio``     in         16 bits                        sweep
-``restart``        in         ``logic [NumCh-1:0]``          sweep
-``sweep_off``      out        signed 24                      sweep
-``expired``        out        logic                          sweep
-``state_in``       in         ``jump_state_t``               jump
-``pd``             in         signed 16                      jump
-``state_out``      out        ``jump_state_t``               jump
-``phase_jump``     out        logic                          jump
-``phase_dir``      out        logic                          jump
-=================  =========  =============================  ===================
+===================  =========  =============================  ===================
+Port                 Direction  Type                           Block
+===================  =========  =============================  ===================
+``in_valid``         in         logic                          all
+``state_in``         in         ``fd_state_t``                 fd
+``y``                in         ``cplx_t``                     fd
+``qam``              in         ``qam_e``                      fd, jump
+``clear``            in         logic                          fd, jump
+``hold``             in         logic                          fd, jump
+``out_valid``        out        logic                          all
+``state_out``        out        ``fd_state_t``                 fd
+``fd_err``           out        signed 16                      fd
+``fd_lock``          out        logic                          fd
+``ch``               in         ``logic [ChW-1:0]``            sweep
+``sup_state``        in         ``sup_state_e``                sweep
+``fd_lock``          in         logic                          sweep
+``sweep``            in         ``cfg_sweep_t``                sweep
+``rate_ratio``       in         16 bits                        sweep
+``restart``          in         ``logic [NumCh-1:0]``          sweep
+``sweep_off``        out        signed 24                      sweep
+``expired``          out        logic                          sweep
+``state_in``         in         ``jump_state_t``               jump
+``pd``               in         signed 16                      jump
+``err``              in         ``cplx_t``                     jump
+``state_out``        out        ``jump_state_t``               jump
+``phase_jump``       out        logic                          jump
+``phase_dir``        out        logic                          jump
+``phase_dir_valid``  out        logic                          jump
+===================  =========  =============================  ===================
 
 The sequencer rules need the following additions outside these blocks: a
 ``reseed`` bit of ``mode_t`` for the gain control, a ``fine`` bit of

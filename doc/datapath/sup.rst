@@ -183,6 +183,7 @@ Field                 Value
 ``ev_diverge``        the divergence run reached 256 in this symbol
 ``ev_phase_jump``     ``met.phase_jump``
 ``ev_phase_dir``      ``met.phase_dir``
+``ev_phase_valid``    ``met.phase_dir_valid``
 ``ev_impulse``        ``gate.impulse`` and H = 0 (an impulse that starts a freeze)
 ====================  ==============================================================
 
