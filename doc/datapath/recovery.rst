@@ -548,10 +548,10 @@ Pipeline
 ^^^^^^^^
 
 The block returns the next state, ``phase_jump``, ``phase_dir`` and
-``phase_dir_valid`` LJump = 6 cycles after the input strobe. The slicer
+``phase_dir_valid`` LJump = 5 cycles after the input strobe. The slicer
 error is taken with its own strobe at TSlc, two cycles ahead of pd, and its
-energy is ready for the second stage. The next state enters the carrier
-segment at cycle 54.
+energy is ready for the second stage. The output registers drive the write
+data of the carrier segment at TCarWr.
 
 Sequencer Recovery
 ~~~~~~~~~~~~~~~~~~
