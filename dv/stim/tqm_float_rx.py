@@ -84,18 +84,14 @@ ARM_SYMBOLS    = 1024       # AGC settling before impulse detection is armed
 HANGOVER       = 48
 FREEZE_MAX     = 1024
 BAND_AVERAGE   = 256
-JUMP_TAPS      = 4          # stored symbols of phase error and energy
+JUMP_SPAN      = 6          # symbols in the error energy window
 JUMP_ARM       = 1024
 JUMP_AVERAGE   = 256
-JUMP_FACTOR    = 20.0       # energy of three symbols against the mean of one
-JUMP_WATCH     = 4
+JUMP_FACTOR    = 28.0       # energy of six symbols against the mean of one
+JUMP_WATCH     = 6
 JUMP_HOLD      = 16
-JUMP_RULE      = "burst"    # burst (three-symbol energy) or window (six-symbol energy)
-WINDOW_TAPS    = 7          # stored errors of the window rule, the centre is the fourth
-WINDOW_SPAN    = 6          # symbols in the energy sum
-WINDOW_FACTOR  = 26.0       # energy of six symbols against the mean of one
-WINDOW_WATCH   = 6
-WINDOW_KERNEL  = (1.0, -0.5, 0.25)  # odd kernel on the errors 1, 2 and 3 symbols off the centre
+JUMP_TURN      = 2.0        # a turn exceeds twice the mean of |turn|
+JUMP_DIR_ORDERS = (16, 64)  # constellations that are given a direction
 
 # =============================================================================
 # Carrier detector, aid and offload
@@ -381,108 +377,67 @@ class Sweep:
 
 
 class JumpDetector:
-    """Burst of slicer-error energy, with the raw phase error doublet for the direction."""
+    """Six-symbol error energy, with the direction from a pair of opposite turns.
 
-    def __init__(self):
+    The two largest energies of the window must lie on adjacent symbols whose
+    turns against their decisions have opposite signs: the older symbol is
+    turned forward in the old frame, the newer one backward in the new frame.
+    Errors and decisions are in units of half the point spacing.
+    """
+
+    def __init__(self, order):
+        self.order = order
         self.reset()
 
     def reset(self):
-        self.x = [0.0] * JUMP_TAPS
-        self.u = [0.0] * JUMP_TAPS
+        self.u = [0.0] * JUMP_SPAN
+        self.turns = [0.0] * JUMP_SPAN
         self.magnitude = 0.0
+        self.turn_mean = 0.0
         self.peak = 0.0
-        self.up = False
+        self.direction = 0
         self.watch = 0
         self.hold = 0
         self.fill = 0
 
-    def update(self, error, energy):
-        total = sum(self.u[:3])
-        up = self.x[3] + self.x[2] - self.x[0] - error > 0.0
-        self.magnitude += (self.u[3] - self.magnitude) / JUMP_AVERAGE
+    def pair(self, u, turns):
+        first = max(range(JUMP_SPAN), key=lambda i: (u[i], -i))
+        second = max((i for i in range(JUMP_SPAN) if i != first), key=lambda i: (u[i], -i))
+        newer, older = min(first, second), max(first, second)
+        limit = JUMP_TURN * self.turn_mean
+        if (older == newer + 1 and turns[older] * turns[newer] < 0.0 and abs(turns[older]) > limit
+                and abs(turns[newer]) > limit and self.order in JUMP_DIR_ORDERS):
+            return 1 if turns[older] > 0.0 else -1
+        return 0
+
+    def update(self, error, decision):
+        """One locked symbol; returns None, or +1, -1 or 0 for a jump without a direction."""
+        u = [abs(error) ** 2] + self.u[:-1]
+        turns = [(error * decision.conjugate()).imag] + self.turns[:-1]
+        total = sum(u)
+        self.magnitude += (self.u[-1] - self.magnitude) / JUMP_AVERAGE
+        self.turn_mean += (abs(self.turns[-1]) - self.turn_mean) / JUMP_AVERAGE
         self.fill = min(self.fill + 1, JUMP_ARM)
+        direction = self.pair(u, turns)
         report = None
         if self.watch > 0:
             if total > self.peak:
-                self.peak, self.up = total, up
+                self.peak, self.direction = total, direction
             self.watch -= 1
             if self.watch == 0:
-                report = 1 if self.up else -1
+                report = self.direction
                 self.hold = JUMP_HOLD
         elif self.hold > 0:
             self.hold -= 1
         elif self.fill == JUMP_ARM and total > JUMP_FACTOR * self.magnitude:
             self.watch = JUMP_WATCH
-            self.peak, self.up = total, up
-        self.x = [error] + self.x[:-1]
-        self.u = [energy] + self.u[:-1]
+            self.peak, self.direction = total, direction
+        self.u, self.turns = u, turns
         return report
 
 
-class WindowJumpDetector:
-    """Six-symbol error energy, with the direction from the centre decision.
-
-    The neighbours of the symbol nearest a jump carry that symbol's cross
-    terms turned by +90 or -90 degrees, whichever frame its decision took, so
-    the imaginary part of their odd difference against the centre decision
-    gives the direction. Errors and decisions are in units of half the point
-    spacing.
-    """
-
-    def __init__(self):
-        self.reset()
-
-    def reset(self):
-        self.e = [0j] * WINDOW_TAPS
-        self.d = [0j] * 4
-        self.u = [0.0] * WINDOW_TAPS
-        self.magnitude = 0.0
-        self.peak = 0.0
-        self.watch = 0
-        self.hold = 0
-        self.fill = 0
-
-    def update(self, error, decision):
-        e = [error] + self.e[:-1]
-        d = [decision] + self.d[:-1]
-        u = [abs(error) ** 2] + self.u[:-1]
-        total = sum(u[:WINDOW_SPAN])
-        self.magnitude += (u[WINDOW_TAPS - 1] - self.magnitude) / JUMP_AVERAGE
-        self.fill = min(self.fill + 1, JUMP_ARM)
-        centre = WINDOW_TAPS // 2
-        difference = sum(weight * (e[centre - k] - e[centre + k])
-                         for k, weight in enumerate(WINDOW_KERNEL, start=1))
-        turn = (difference * d[centre].conjugate()).imag
-        report = None
-        if self.watch > 0:
-            if abs(turn) > abs(self.peak):
-                self.peak = turn
-            self.watch -= 1
-            if self.watch == 0:
-                report = 1 if self.peak > 0.0 else -1
-                self.hold = JUMP_HOLD
-        elif self.hold > 0:
-            self.hold -= 1
-        elif self.fill == JUMP_ARM and total > WINDOW_FACTOR * self.magnitude:
-            self.watch = WINDOW_WATCH
-            self.peak = turn
-        self.e, self.d, self.u = e, d, u
-        return report
-
-
-def set_jump_rule(rule):
-    global JUMP_RULE
-    JUMP_RULE = rule
-
-
-def jump_detector(rule):
-    return WindowJumpDetector() if rule == "window" else JumpDetector()
-
-
-def jump_update(detector, phase_error, y, decision, scale):
-    if isinstance(detector, WindowJumpDetector):
-        return detector.update((y - decision) * scale, decision * scale)
-    return detector.update(phase_error, abs(y - decision) ** 2)
+def jump_update(detector, y, decision, scale):
+    return detector.update((y - decision) * scale, decision * scale)
 
 
 def jump_trace_add(trace, symbol, y, decision, phase_error, active):
@@ -490,8 +445,7 @@ def jump_trace_add(trace, symbol, y, decision, phase_error, active):
     trace.append((symbol, y, decision, phase_error, active))
 
 
-def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=None,
-            jump_rule=None):
+def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=None):
     """Demodulate one channel; returns soft symbols and decisions on the odd grid.
 
     With acquire set, the carrier is found by the sweep and the frequency
@@ -532,7 +486,7 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=
     fd = make_frequency_detector(slicer, order)
     rate = 0.0              # frequency-rate term, cycles per symbol squared
     sweep = Sweep()
-    jump = jump_detector(jump_rule or JUMP_RULE)
+    jump = JumpDetector(order)
     outer_ring = REDUCED_RING[order] / slicer.scale ** 2
     # the reduced detector matches the mean DD slope taken over all points
     outer = np.abs(slicer.points) ** 2 > outer_ring
@@ -697,7 +651,7 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=
                 theta += kp * phase_error + phase_integral
             jump_report = None
             if state == "LOCKED" and not freeze:
-                jump_report = jump_update(jump, phase_error, y, decision, slicer.scale)
+                jump_report = jump_update(jump, y, decision, slicer.scale)
             if log is not None and "jump_trace" in log:
                 jump_trace_add(log["jump_trace"], symbol, y, decision, phase_error,
                                state == "LOCKED" and not freeze)
@@ -757,7 +711,7 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=
                 elif mer_new and mer_db >= save_mer and not freeze:
                     saved = (ffe.copy(), dfe.copy(), phase_integral, coarse)
                 if jump_report is not None:
-                    event = "jump+" if jump_report > 0 else "jump-"
+                    event = {1: "jump+", -1: "jump-", 0: "jump?"}[jump_report]
             elif state == "WARM":
                 if locked_now and timer >= WARM_FD + MER_WINDOW and band_ok:
                     state = "LOCKED"
@@ -930,8 +884,6 @@ def main():
     parser.add_argument("--jobs", type=int, default=1, help="channels run in parallel")
     parser.add_argument("--loss-db", type=float, default=LOSS_DB,
                         help="implementation loss allowed in the SER check")
-    parser.add_argument("--jump-rule", choices=("burst", "window"), default=JUMP_RULE,
-                        help="phase-jump detector rule in acquisition runs")
     parser.add_argument("--fd", choices=("pair", "gap", "fixed"), default=CARRIER["fd"],
                         help="carrier frequency detector")
     parser.add_argument("--fd-gap", type=int, default=CARRIER["gap"],
@@ -956,7 +908,6 @@ def main():
     parser.add_argument("--gate", type=float, default=CARRIER["gate"],
                         help="coherence, part of the clean value, that ends the aid")
     args = parser.parse_args()
-    set_jump_rule(args.jump_rule)
     CARRIER.update(fd=args.fd, gap=args.fd_gap, fd_step=args.fd_step,
                    rate_shift=args.rate_shift, track_rate_shift=args.track_rate_shift,
                    lock_level=args.lock_level, gate=args.gate, rate_loop=args.rate_loop)

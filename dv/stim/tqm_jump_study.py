@@ -64,11 +64,14 @@ def symbol_lag(decisions, active, symbols):
 # Fixed-point rule
 # =============================================================================
 
+JUMP_SPAN = 6               # symbols in the energy window
 JUMP_ARM_FIXED = 1024
-JUMP_FACTOR_FIXED = 26
+JUMP_FACTOR_FIXED = 28      # threshold 28 M'/256 on the window energy
 JUMP_FLOOR = 64
 JUMP_WATCH_FIXED = 6
 JUMP_HOLD_FIXED = 16
+JUMP_TURN_FACTOR = 2        # a turn exceeds twice the mean of |x|
+JUMP_DIR_ORDERS = (16, 64)  # constellations that are given a direction
 
 
 def rnd(x, s):
@@ -79,64 +82,73 @@ def sat(x, w):
     return max(-(1 << (w - 1)), min((1 << (w - 1)) - 1, x))
 
 
-class FixedWindowJump:
-    """The window rule on the slicer's integer error and decision."""
+class FixedJump:
+    """The specified rule on the slicer's integer error and phase error."""
 
-    def __init__(self):
+    def __init__(self, order):
+        self.order = order
         self.reset()
 
     def reset(self):
-        self.e = [(0, 0)] * 6        # e[1] to e[6], narrowed
-        self.d = [(0, 0)] * 3        # d[1] to d[3]
-        self.total = 0
+        self.x = [0] * JUMP_SPAN
+        self.u = [0] * JUMP_SPAN
         self.mag = 0
+        self.turn = 0
         self.peak = 0
+        self.up = False
+        self.valid = False
         self.watch = 0
         self.hold = 0
         self.fill = 0
-        self.widest = {"q": 0, "turn": 0, "total": 0, "mag": 0}
 
-    def update(self, err, dec):
+    def pair(self, w, z):
+        """Direction from the two largest energies of the window, or None."""
+        first = max(range(JUMP_SPAN), key=lambda i: (w[i], -i))
+        second = max((i for i in range(JUMP_SPAN) if i != first), key=lambda i: (w[i], -i))
+        newer, older = min(first, second), max(first, second)
+        limit = JUMP_TURN_FACTOR * self.turn
+        if (older == newer + 1 and z[older] * z[newer] < 0 and 256 * abs(z[older]) > limit
+                and 256 * abs(z[newer]) > limit and self.order in JUMP_DIR_ORDERS):
+            return z[older] > 0
+        return None
+
+    def update(self, err, pd):
+        """One active symbol; returns None, or +1, -1 or 0 (direction not valid)."""
+        x = sat(rnd(pd, 2), 12)
         a, b = sat(rnd(err[0], 2), 12), sat(rnd(err[1], 2), 12)
-        e = [(a, b)] + self.e
-        d = [dec] + self.d
-        u0 = rnd(a * a + b * b, 4)
-        u6 = rnd(e[6][0] ** 2 + e[6][1] ** 2, 4)
-        total = self.total + u0 - u6
-        mag = self.mag + ((256 * u6 - self.mag) >> 8)
-        fill = min(self.fill + 1, JUMP_ARM_FIXED)
-        q = [e[2][k] - e[4][k] - ((e[1][k] - e[5][k]) >> 1) + ((e[0][k] - e[6][k]) >> 2)
-             for k in range(2)]
-        turn = q[1] * d[3][0] - q[0] * d[3][1]
-        for key, value in (("q", max(abs(q[0]), abs(q[1]))), ("turn", abs(turn)),
-                           ("total", total), ("mag", mag)):
-            self.widest[key] = max(self.widest[key], value)
+        u = (a * a + b * b) >> 4
+        w = [u] + self.u[:JUMP_SPAN - 1]
+        z = [x] + self.x[:JUMP_SPAN - 1]
+        total = sum(w)
+        self.mag += (256 * self.u[-1] - self.mag) >> 8
+        self.turn += (256 * abs(self.x[-1]) - self.turn) >> 8
+        self.fill = min(self.fill + 1, JUMP_ARM_FIXED)
+        direction = self.pair(w, z)
+
         report = None
-        watch, hold, peak = self.watch, self.hold, self.peak
-        if self.watch > 0:
-            if abs(turn) > abs(self.peak):
-                peak = turn
-            watch = self.watch - 1
+        if (self.watch == 0 and self.hold == 0 and self.fill == JUMP_ARM_FIXED
+                and 256 * total > JUMP_FACTOR_FIXED * self.mag and total > JUMP_FLOOR):
+            self.watch = JUMP_WATCH_FIXED
+            self.peak, self.up, self.valid = total, bool(direction), direction is not None
+        elif self.watch > 0:
+            if total > self.peak:
+                self.peak, self.up, self.valid = total, bool(direction), direction is not None
             if self.watch == 1:
-                report = 1 if peak > 0 else -1
-                hold = JUMP_HOLD_FIXED
-        elif self.hold > 0:
-            hold = self.hold - 1
-        elif fill == JUMP_ARM_FIXED and 256 * total > JUMP_FACTOR_FIXED * mag and total > JUMP_FLOOR:
-            watch = JUMP_WATCH_FIXED
-            peak = turn
-        self.e, self.d = e[:6], d[:3]
-        self.total, self.mag, self.fill = total, mag, fill
-        self.watch, self.hold, self.peak = watch, hold, peak
+                report = (1 if self.up else -1) if self.valid else 0
+            self.watch -= 1
+        self.hold = JUMP_HOLD_FIXED if report is not None else max(self.hold - 1, 0)
+
+        self.x, self.u = z, w
         return report
 
 
 def fixed_inputs(y, decision, scale):
-    """Slicer error and decision of the design's scale, 512 per half spacing."""
+    """Slicer error and phase error of the design's scale, 512 per half spacing."""
     level = np.rint(decision * scale)
     error = np.rint(512.0 * (y * scale - level))
-    return ((sat(int(error.real), 16), sat(int(error.imag), 16)),
-            (int(level.real), int(level.imag)))
+    ei, eq = sat(int(error.real), 16), sat(int(error.imag), 16)
+    pd = sat(rnd(eq * int(level.real) - ei * int(level.imag), 4), 16)
+    return (ei, eq), pd
 
 
 # =============================================================================
@@ -146,7 +158,8 @@ def fixed_inputs(y, decision, scale):
 def replay(trace, rule):
     """Run a detector over a trace; returns the symbols and signs of its reports."""
     slicer = rx.Slicer(int(trace["qam"]))
-    detector = FixedWindowJump() if rule == "fixed" else rx.jump_detector(rule)
+    order = int(trace["qam"])
+    detector = FixedJump(order) if rule == "fixed" else rx.JumpDetector(order)
     reports = []
     for n, active in enumerate(trace["active"]):
         if not active:
@@ -156,8 +169,7 @@ def replay(trace, rule):
             report = detector.update(*fixed_inputs(trace["y"][n], trace["decision"][n],
                                                    slicer.scale))
         else:
-            report = rx.jump_update(detector, trace["phase_error"][n], trace["y"][n],
-                                    trace["decision"][n], slicer.scale)
+            report = rx.jump_update(detector, trace["y"][n], trace["decision"][n], slicer.scale)
         if report is not None:
             reports.append((n, report))
     return reports
@@ -169,7 +181,8 @@ def score(folder, fields, trace_dir, rule):
         trace = {key: stored[key] for key in stored.files}
     active = trace["active"].astype(bool)
     row = {"channel": channel, "qam": int(trace["qam"]), "esn0_db": float(fields["esn0_db"]),
-           "jumps": 0, "detected": 0, "right": 0, "alarms": 0, "locked": int(active.sum())}
+           "jumps": 0, "detected": 0, "given": 0, "right": 0, "alarms": 0,
+           "locked": int(active.sum())}
     if not active.any():
         row["never_locked"] = True
         return row
@@ -185,6 +198,7 @@ def score(folder, fields, trace_dir, rule):
             if index not in matched and at <= n <= at + REPORT_WINDOW:
                 matched.add(index)
                 row["detected"] += 1
+                row["given"] += sign != 0
                 row["right"] += sign == np.sign(degrees)
                 break
     row["alarms"] = len(reports) - len(matched)
@@ -196,7 +210,8 @@ def main():
     parser.add_argument("command", choices=("trace", "table"))
     parser.add_argument("folders", nargs="+", help="case folders written by tqm_stim.py")
     parser.add_argument("--traces", default="build/jump", help="parent of the trace folders")
-    parser.add_argument("--rule", default=rx.JUMP_RULE, choices=("burst", "window", "fixed"))
+    parser.add_argument("--rule", default="fixed", choices=("float", "fixed"),
+                        help="the receiver's floating-point rule or the specified fixed-point one")
     parser.add_argument("--min-esn0", type=float, default=0.0, help="channels below are left out")
     parser.add_argument("--jobs", type=int, default=1)
     args = parser.parse_args()
@@ -216,22 +231,24 @@ def main():
 
     totals = {}
     print(f"{'case':<20} {'ch':>2} {'qam':>4} {'Es/N0':>5} {'jumps':>5} {'found':>5} "
-          f"{'right':>5} {'alarms':>6} {'locked':>8}")
+          f"{'given':>5} {'right':>5} {'alarms':>6} {'locked':>8}")
     for folder, fields, trace_dir in tasks:
         if float(fields["esn0_db"]) < args.min_esn0:
             continue
         row = score(folder, fields, trace_dir, args.rule)
         print(f"{folder.name:<20} {row['channel']:>2} {row['qam']:>4} {row['esn0_db']:>5.1f} "
-              f"{row['jumps']:>5} {row['detected']:>5} {row['right']:>5} {row['alarms']:>6} "
+              f"{row['jumps']:>5} {row['detected']:>5} {row['given']:>5} {row['right']:>5} "
+              f"{row['alarms']:>6} "
               f"{row['locked']:>8}" + ("  never locked" if row.get("never_locked") else ""))
-        total = totals.setdefault(row["qam"], dict.fromkeys(("jumps", "detected", "right", "alarms",
-                                                             "locked", "unlocked"), 0))
-        for key in ("jumps", "detected", "right", "alarms", "locked"):
+        total = totals.setdefault(row["qam"], dict.fromkeys(("jumps", "detected", "given", "right",
+                                                             "alarms", "locked", "unlocked"), 0))
+        for key in ("jumps", "detected", "given", "right", "alarms", "locked"):
             total[key] += row[key]
         total["unlocked"] += bool(row.get("never_locked"))
     for qam, total in sorted(totals.items()):
         print(f"{qam}-QAM: {total['detected']} of {total['jumps']} jumps reported, "
-              f"{total['right']} with the right direction, {total['alarms']} false alarms in "
+              f"{total['given']} with a direction, {total['right']} of them right, "
+              f"{total['alarms']} false alarms in "
               f"{total['locked']} locked symbols, {total['unlocked']} channels never locked")
     return 0
 
