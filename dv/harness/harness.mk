@@ -82,6 +82,23 @@ model-long: $(TOP_DIR)/model_run $(MODEL_LONG:%=$(TOP_STIM_DIR)/%/manifest.txt)
 	    || exit 1; \
 	done
 
+# Phase-jump cases on the model alone, and the jump rule replayed on traces of
+# the floating-point receiver. Outside CI.
+JUMP_CASES := phase_jump_ci phase_jump_frac_ci phase_jump_p90 phase_jump_m90 phase_jump_frac \
+              phase_jump_fa phase_jump_fa31
+JUMP_TRACE_DIR ?= $(TOP_DIR)/jump
+
+.PHONY: model-jump jump-study
+model-jump: $(TOP_DIR)/model_run $(JUMP_CASES:%=$(TOP_STIM_DIR)/%/manifest.txt)
+	@for case in $(JUMP_CASES); do \
+	  echo "== $$case"; \
+	  $(TOP_DIR)/model_run $(TOP_STIM_DIR)/$$case --settle 5000 | grep -e '^channel' -e ' jumps ' || exit 1; \
+	done
+
+jump-study: $(JUMP_CASES:%=$(TOP_STIM_DIR)/%/manifest.txt)
+	python3 dv/stim/tqm_jump_study.py trace $(JUMP_CASES:%=$(TOP_STIM_DIR)/%) --traces $(JUMP_TRACE_DIR) --jobs 3
+	python3 dv/stim/tqm_jump_study.py table $(JUMP_CASES:%=$(TOP_STIM_DIR)/%) --traces $(JUMP_TRACE_DIR)
+
 $(TOP_STIM_DIR)/%/manifest.txt: $(TOP_CASE_DIR)/%.toml dv/stim/tqm_stim.py
 	python3 dv/stim/tqm_stim.py $< --out $(TOP_STIM_DIR)/$*
 

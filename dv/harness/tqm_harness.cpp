@@ -212,7 +212,7 @@ public:
                 stop_ = true;
             const int c = (int)(data >> 28 & 0xF);
             if (data >> 35 & 1)
-                jumps_.push_back({c, (long)scoreboard_.channel(c).beats.size() - 1, -1});
+                jumps_.push_back({c, (long)scoreboard_.channel(c).beats.size() - 1, -1, -1});
         };
     }
 
@@ -264,11 +264,12 @@ private:
     int clears_under_drops_ = 0;
     std::string failure_;
 
-    // PHASE_JUMP beats with the direction read from STATE after each
+    // PHASE_JUMP beats with the direction and its valid bit read from STATE after each
     struct JumpReport {
         int channel;
         long beat;
         int plus;
+        int valid;
     };
     std::vector<JumpReport> jumps_;
     size_t jumps_read_ = 0;
@@ -784,14 +785,15 @@ void Run::report_measurements()
 // -----------------------------------------------------------------------------
 // Lock and recovery targets
 // -----------------------------------------------------------------------------
-// STATE holds the direction of the last jump only, so it is read as soon as
-// the PHASE_JUMP beat has been taken.
+// STATE holds the direction and DIR_VALID of the last jump only, so it is read
+// as soon as the PHASE_JUMP beat has been taken.
 void Run::read_jump_directions()
 {
     while (jumps_read_ < jumps_.size()) {
         const size_t k = jumps_read_++;
         const uint32_t state = bench_.apb_read(status_addr(jumps_[k].channel, ST_STATE));
         jumps_[k].plus = (int)(state >> 8 & 1);
+        jumps_[k].valid = (int)(state >> 9 & 1);
     }
 }
 
@@ -983,11 +985,11 @@ bool Run::judge_targets()
                     ok = target_missed(text);
             }
 
-        // Phase jumps: each must be reported with its direction, and every
-        // other report counts as a false alarm.
+        // Phase jumps: each must be reported, a direction given must be right,
+        // and every other report counts as a false alarm.
         if (options_.jump_window) {
             std::vector<bool> matched(jumps_.size(), false);
-            long detected = 0, wrong = 0;
+            long detected = 0, given = 0, wrong = 0;
             for (const StimEvent &jump : channel.phase_jumps) {
                 const long at = jump.symbol + lag;
                 for (size_t k = 0; k < jumps_.size(); ++k) {
@@ -995,10 +997,11 @@ bool Run::judge_targets()
                     if (report.channel != c || matched[k] || report.beat < at || report.beat > at + options_.jump_window)
                         continue;
                     matched[k] = true;
-                    if (report.plus == (jump.value > 0))
-                        ++detected;
-                    else
-                        ++wrong;
+                    ++detected;
+                    if (report.valid == 1) {
+                        ++given;
+                        wrong += report.plus != (jump.value > 0);
+                    }
                     break;
                 }
             }
@@ -1008,13 +1011,13 @@ bool Run::judge_targets()
             for (const Beat &beat : beats)
                 locked += beat.locked;
             snprintf(text, sizeof text,
-                     "phase jumps channel %d qam %d: %ld of %zu detected with direction (rate %.3f), %ld with the "
-                     "wrong direction, %ld false alarms in %ld locked symbols (%.2e per symbol)",
+                     "phase jumps channel %d qam %d: %ld of %zu detected (rate %.3f), direction given for %ld, %ld "
+                     "of them wrong, %ld false alarms in %ld locked symbols (%.2e per symbol)",
                      channel.index, channel.qam, detected, channel.phase_jumps.size(),
-                     channel.phase_jumps.empty() ? 0.0 : (double)detected / channel.phase_jumps.size(), wrong,
-                     alarms, locked, locked ? (double)alarms / locked : 0.0);
+                     channel.phase_jumps.empty() ? 0.0 : (double)detected / channel.phase_jumps.size(), given,
+                     wrong, alarms, locked, locked ? (double)alarms / locked : 0.0);
             printf("%s\n", text);
-            if (detected < (long)channel.phase_jumps.size() || locked == 0)
+            if (detected < (long)channel.phase_jumps.size() || wrong > 0 || alarms > 0 || locked == 0)
                 ok = target_missed(text);
         }
 

@@ -152,6 +152,55 @@ static std::string state_changes(const std::vector<ChannelStatus> &history)
     return text;
 }
 
+// -----------------------------------------------------------------------------
+// Phase-jump reports
+// -----------------------------------------------------------------------------
+// A report within 64 symbols after a listed jump detects it, and every other
+// report is printed with its beat, so that it can be traced.
+static void report_jumps(const StimChannel &channel, const std::vector<Beat> &beats,
+                         const std::vector<ChannelStatus> &history, long lag)
+{
+    const long window = 64;
+    std::vector<long> reports;
+    for (size_t n = 0; n < beats.size(); ++n)
+        if (beats[n].phase_jump)
+            reports.push_back((long)n);
+    if (reports.empty() && channel.phase_jumps.empty())
+        return;
+
+    std::vector<bool> matched(reports.size(), false);
+    long jumps = 0, detected = 0, given = 0, right = 0, locked = 0;
+    for (const StimEvent &jump : channel.phase_jumps) {
+        const long at = jump.symbol + std::max(lag, 0L);
+        if (at < 1 || at + window >= (long)beats.size() || !beats[at - 1].locked || !beats[at + window].locked)
+            continue;
+        ++jumps;
+        for (size_t k = 0; k < reports.size(); ++k) {
+            if (matched[k] || reports[k] < at || reports[k] > at + window)
+                continue;
+            matched[k] = true;
+            ++detected;
+            const uint32_t state = history[reports[k]].state;
+            if (state >> 9 & 1) {
+                ++given;
+                right += (int)(state >> 8 & 1) == (jump.value > 0);
+            }
+            break;
+        }
+    }
+    for (const Beat &beat : beats)
+        locked += beat.locked;
+    std::string alarms;
+    long count = 0;
+    for (size_t k = 0; k < reports.size(); ++k)
+        if (!matched[k]) {
+            ++count;
+            alarms += " " + std::to_string(reports[k]);
+        }
+    printf("  ch %2d jumps %ld detected %ld given %ld right %ld alarms %ld locked %ld%s%s\n", channel.index, jumps,
+           detected, given, right, count, locked, count ? " at" : "", alarms.c_str());
+}
+
 int main(int argc, char **argv)
 {
     try {
@@ -228,6 +277,7 @@ int main(int argc, char **argv)
             printf("  ch %2d first_lock %ld warm %u cold %u diverge %u impulse %u jump %u states%s\n",
                    channel.index, locked_at, status.warm, status.cold, status.diverge, status.impulse,
                    status.phase_jump, state_changes(history).c_str());
+            report_jumps(channel, beats, history, m.lag);
         }
     } catch (const std::exception &error) {
         printf("ERROR %s\n", error.what());

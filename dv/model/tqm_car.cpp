@@ -90,6 +90,7 @@ void Carrier::start(const Slot &slot, bool freeze)
     freeze_ = freeze;
     jump_seen_ = ctx_.jump_seen;
     jump_dir_ = ctx_.jump_dir;
+    jump_valid_ = ctx_.jump_valid;
     fd_lock_ = ctx_.fd.locked();
 
     // Sweep step with the detector lock of the channel's previous symbol
@@ -179,9 +180,10 @@ void Carrier::update(const cplx &y, const cplx &a, const cplx &e)
 
     // Phase-jump detector on the raw and slicer errors, cleared outside LOCKED
     const bool jump_clear = slot.init || slot.mode.car_mode != CAR_DD || state != SUP_LOCKED;
-    jump_ = jump_update(ctx_.jump, pd_, e, jump_clear, freeze_);
+    jump_ = jump_update(ctx_.jump, pd_, e, code, jump_clear, freeze_);
     ctx_.jump_seen = jump_.jump;
     ctx_.jump_dir = jump_.dir;
+    ctx_.jump_valid = jump_.dir_valid;
     const uint64_t phi1 = wrap((int64_t)phi0_ + asr(i2, 8) + p, 24);
 
     // Error rotation with the derotation angle

@@ -55,6 +55,7 @@ struct CarContext {
     int64_t slope_avg2 = 0;
     bool jump_seen = false;
     bool jump_dir = false;
+    bool jump_valid = false;
     FdState fd;
     JumpState jump;
 };
@@ -86,6 +87,7 @@ public:
     // Jump report of the channel's previous symbol
     bool phase_jump() const { return jump_seen_; }
     bool phase_dir() const { return jump_dir_; }
+    bool phase_dir_valid() const { return jump_valid_; }
     const SweepEntry &sweep() const { return sweep_.entry(); }
 
 private:
@@ -95,6 +97,7 @@ private:
     bool freeze_ = false;
     bool jump_seen_ = false;
     bool jump_dir_ = false;
+    bool jump_valid_ = false;
     bool fd_lock_ = false;
     uint64_t phi0_ = 0;
     int64_t i1_ = 0;

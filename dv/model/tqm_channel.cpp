@@ -132,6 +132,7 @@ Beat Channel::issue()
     inputs.expired = car_.sweep_expired();
     inputs.phase_jump = car_.phase_jump();
     inputs.phase_dir = car_.phase_dir();
+    inputs.phase_dir_valid = car_.phase_dir_valid();
     inputs.saved_valid = saved_valid_;
     const NextModes next = sup_.step(slot, inputs);
     const SupEvents &events = sup_.events();
@@ -150,10 +151,12 @@ Beat Channel::issue()
 
     // Status and counters
     const int state = sup_.next_state();
-    if (events.phase_jump)
+    if (events.phase_jump) {
         jump_plus_ = events.phase_dir;
+        jump_valid_ = events.phase_dir_valid;
+    }
     status_.state = (uint32_t)state | ((uint32_t)(state == SUP_LOCKED) << 4) | ((uint32_t)saved_valid_ << 5) |
-                    ((uint32_t)jump_plus_ << 8);
+                    ((uint32_t)jump_plus_ << 8) | ((uint32_t)jump_valid_ << 9);
     status_.mer = (uint32_t)slc_.metrics().mer_db;
     status_.car_freq = (uint32_t)car_.car_freq();
     status_.tim_freq = (uint32_t)tim_.integrator();

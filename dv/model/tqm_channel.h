@@ -69,6 +69,7 @@ private:
     bool saved_valid_ = false;
     bool first_pending_ = false;
     bool jump_plus_ = false;
+    bool jump_valid_ = false;
     NextModes modes_;
 
     Timing tim_;

@@ -115,16 +115,18 @@ constexpr uint32_t kSweepDefaultDwell = 512;     // 8,192 symbols
 // -----------------------------------------------------------------------------
 // Phase-jump detector
 // -----------------------------------------------------------------------------
-constexpr int kJumpTaps              = 4;        // stored symbols of x and u
+constexpr int kJumpTaps              = 6;        // stored symbols of x and u, and the window
 constexpr int kJumpNarrowShift       = 2;        // pd to x and error to a, b
 constexpr int kJumpNarrowWidth       = 12;
 constexpr int kJumpEnergyShift       = 4;        // a^2 + b^2 to u
-constexpr int kJumpMagShift          = 8;        // M average and fraction
+constexpr int kJumpMagShift          = 8;        // M and A averages and fraction
 constexpr int64_t kJumpArm           = 1024;
-constexpr int64_t kJumpWatch         = 4;
+constexpr int64_t kJumpWatch         = 6;
 constexpr int64_t kJumpHoldOff       = 16;
-constexpr int64_t kJumpFactor        = 20;       // threshold 20 M'/256 on S
+constexpr int64_t kJumpFactor        = 28;       // threshold 28 M'/256 on S
 constexpr int64_t kJumpFloor         = 64;
+constexpr int64_t kJumpTurnFactor    = 2;        // a turn exceeds 2 A'/256
+constexpr bool kJumpDirOrder[5]      = {true, false, true, false, false};
 
 // -----------------------------------------------------------------------------
 // Carrier loop shifts

@@ -119,7 +119,7 @@ int64_t SweepControl::update(int state, bool fd_lock, const ChannelConfig &confi
 // -----------------------------------------------------------------------------
 // Phase-jump detector
 // -----------------------------------------------------------------------------
-JumpOutput jump_update(JumpState &state, int64_t pd, const cplx &err, bool clear, bool hold)
+JumpOutput jump_update(JumpState &state, int64_t pd, const cplx &err, int code, bool clear, bool hold)
 {
     JumpOutput out;
     if (clear) {
@@ -129,18 +129,48 @@ JumpOutput jump_update(JumpState &state, int64_t pd, const cplx &err, bool clear
     if (hold)
         return out;
 
-    // Narrowed error and error energy of the new symbol
+    // Narrowed phase error and error energy of the new symbol
     const int64_t x = rsat(pd, kJumpNarrowShift, kJumpNarrowWidth);
     const int64_t a = rsat(err.i, kJumpNarrowShift, kJumpNarrowWidth);
     const int64_t b = rsat(err.q, kJumpNarrowShift, kJumpNarrowWidth);
     const int64_t u = (a * a + b * b) >> kJumpEnergyShift;
 
-    // Energy of the three stored symbols, doublet around the middle one
-    const int64_t s = state.u[0] + state.u[1] + state.u[2];
-    const bool up = state.x[3] + state.x[2] - state.x[0] - x > 0;
-    state.mag = state.mag + asr((state.u[3] << kJumpMagShift) - state.mag, kJumpMagShift);
+    // Window of the new and the five newest stored symbols
+    int64_t w[kJumpTaps], z[kJumpTaps];
+    w[0] = u;
+    z[0] = x;
+    for (int i = 1; i < kJumpTaps; ++i) {
+        w[i] = state.u[i - 1];
+        z[i] = state.x[i - 1];
+    }
+    int64_t s = 0;
+    for (int i = 0; i < kJumpTaps; ++i)
+        s += w[i];
+
+    // Means of the symbol that leaves the window
+    const int64_t last_u = state.u[kJumpTaps - 1];
+    const int64_t last_x = state.x[kJumpTaps - 1];
+    state.mag = state.mag + asr((last_u << kJumpMagShift) - state.mag, kJumpMagShift);
+    state.turn = state.turn + asr((std::abs(last_x) << kJumpMagShift) - state.turn, kJumpMagShift);
     state.fill = std::min(state.fill + 1, kJumpArm);
     const bool over = (s << kJumpMagShift) > kJumpFactor * state.mag && s > kJumpFloor;
+
+    // Turn pair on the two largest energies, lowest index first among equals
+    int first = 0;
+    for (int i = 1; i < kJumpTaps; ++i)
+        if (w[i] > w[first])
+            first = i;
+    int second = first == 0 ? 1 : 0;
+    for (int i = 0; i < kJumpTaps; ++i)
+        if (i != first && w[i] > w[second])
+            second = i;
+    const int newer = std::min(first, second);
+    const int older = std::max(first, second);
+    const int64_t limit = kJumpTurnFactor * state.turn;
+    const bool pair = older == newer + 1 && z[older] * z[newer] < 0 &&
+                      (std::abs(z[older]) << kJumpMagShift) > limit &&
+                      (std::abs(z[newer]) << kJumpMagShift) > limit && kJumpDirOrder[std::min(code, 4)];
+    const bool up = pair && z[older] > 0;
 
     // Watch for the largest energy and report
     const int64_t watch = state.watch;
@@ -148,23 +178,24 @@ JumpOutput jump_update(JumpState &state, int64_t pd, const cplx &err, bool clear
         state.watch = kJumpWatch;
         state.peak = s;
         state.up = up;
+        state.valid = pair;
     } else if (watch > 0) {
         state.watch = watch - 1;
         if (s > state.peak) {
             state.peak = s;
             state.up = up;
+            state.valid = pair;
         }
     }
     out.jump = watch == 1;
     out.dir = out.jump && state.up;
+    out.dir_valid = out.jump && state.valid;
     state.hold = out.jump ? kJumpHoldOff : std::max<int64_t>(state.hold - 1, 0);
 
-    for (int i = kJumpTaps - 1; i > 0; --i) {
-        state.x[i] = state.x[i - 1];
-        state.u[i] = state.u[i - 1];
+    for (int i = 0; i < kJumpTaps; ++i) {
+        state.x[i] = z[i];
+        state.u[i] = w[i];
     }
-    state.x[0] = x;
-    state.u[0] = u;
     return out;
 }
 

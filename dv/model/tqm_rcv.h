@@ -74,8 +74,10 @@ struct JumpState {
     int64_t x[rules::kJumpTaps] = {};   // x[0] newest
     int64_t u[rules::kJumpTaps] = {};
     int64_t mag = 0;
+    int64_t turn = 0;
     int64_t peak = 0;
     bool up = false;
+    bool valid = false;
     int64_t watch = 0;
     int64_t hold = 0;
     int64_t fill = 0;
@@ -84,8 +86,9 @@ struct JumpState {
 struct JumpOutput {
     bool jump = false;
     bool dir = false;
+    bool dir_valid = false;
 };
 
-JumpOutput jump_update(JumpState &state, int64_t pd, const cplx &err, bool clear, bool hold);
+JumpOutput jump_update(JumpState &state, int64_t pd, const cplx &err, int code, bool clear, bool hold);
 
 }  // namespace tqm

@@ -194,6 +194,7 @@ NextModes Sequencer::step(const Slot &slot, const SupInputs &in)
 
     events_.phase_jump = in.phase_jump;
     events_.phase_dir = in.phase_dir;
+    events_.phase_dir_valid = in.phase_dir_valid;
 
     NextModes modes;
     modes.mode = modes_of(next, ctx_.timer);

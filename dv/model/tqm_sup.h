@@ -33,6 +33,7 @@ struct SupInputs {
     bool expired = false;
     bool phase_jump = false;
     bool phase_dir = false;
+    bool phase_dir_valid = false;
     bool saved_valid = false;
     bool enabled = true;
 };
@@ -54,6 +55,7 @@ struct SupEvents {
     bool diverge = false;
     bool phase_jump = false;
     bool phase_dir = false;
+    bool phase_dir_valid = false;
 };
 
 Mode modes_of(int state, int64_t timer);
