@@ -34,10 +34,10 @@ module tqm_car_chk
   localparam int unsigned TFdDone = TY + LFd;
   localparam int unsigned TJumpDone = TSlc + 2 + LJump;
 
-  // Recovery results must be ready before the stage that takes them
+  // Recovery results must be ready by the stage that takes them
   initial begin
     if (TSweepDone >= TCoarse) $error("sweep offset after TCoarse");
-    if (TFdDone > TCarWr || TJumpDone >= TCarWr) $error("detector state after TCarWr");
+    if (TFdDone > TCarWr || TJumpDone > TCarWr) $error("detector state after TCarWr");
   end
 
   logic seen_q;
@@ -119,6 +119,13 @@ module tqm_car_chk
   a_slope_avg_cleared :
   assert property (wr_valid && !(wr_state inside {SUP_LOCKED, SUP_WARM})
                    |-> wr_ctx.slope_avg1 == '0 && wr_ctx.slope_avg2 == '0);
+
+  // The jump detector lives only in LOCKED, and a direction is always valid
+  a_jump_cleared :
+  assert property (wr_valid && wr_state != SUP_LOCKED
+                   |-> wr_ctx.jump == '0 && !wr_ctx.jump_seen && !wr_ctx.jump_valid);
+  a_jump_dir_valid :
+  assert property (wr_valid && wr_ctx.jump_dir |-> wr_ctx.jump_valid);
 
 endmodule
 

@@ -67,7 +67,8 @@ module tqm_car_jump_chk
     input logic        out_valid,
     input jump_state_t state_out,
     input logic        phase_jump,
-    input logic        phase_dir
+    input logic        phase_dir,
+    input logic        phase_dir_valid
 );
 
   default clocking @(posedge clk);
@@ -77,9 +78,13 @@ module tqm_car_jump_chk
   a_only :
   assert property (out_valid |-> $past(in_valid, LJump));
   a_known :
-  assert property (out_valid |-> !$isunknown({state_out, phase_jump, phase_dir}));
+  assert property (out_valid |-> !$isunknown({state_out, phase_jump, phase_dir, phase_dir_valid}));
   a_dir :
-  assert property (out_valid && phase_dir |-> phase_jump);
+  assert property (out_valid && phase_dir |-> phase_dir_valid);
+  a_dir_valid :
+  assert property (out_valid && phase_dir_valid |-> phase_jump);
+  a_up_valid :
+  assert property (out_valid && state_out.up |-> state_out.valid);
   a_hold :
   assert property (out_valid && phase_jump |-> state_out.hold == JumpHoldW'(JumpHoldOff));
   a_watch :
@@ -109,11 +114,12 @@ bind tqm_car_sweep tqm_car_sweep_chk u_sweep_chk (
 );
 
 bind tqm_car_jump tqm_car_jump_chk u_jump_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (in_valid),
-    .out_valid (out_valid),
-    .state_out (state_out),
-    .phase_jump(phase_jump),
-    .phase_dir (phase_dir)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .in_valid       (in_valid),
+    .out_valid      (out_valid),
+    .state_out      (state_out),
+    .phase_jump     (phase_jump),
+    .phase_dir      (phase_dir),
+    .phase_dir_valid(phase_dir_valid)
 );

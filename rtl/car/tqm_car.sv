@@ -668,18 +668,16 @@ module tqm_car
   // Frequency and phase-jump detectors
   // ---------------------------------------------------------------------------
   fd_state_t                   fd_state;
-  // Strobe for the bound checker, the write takes the state on a fixed cycle
+  // Strobes for the bound checker, the write takes both states on a fixed cycle
   /* verilator lint_off UNUSEDSIGNAL */
   logic                        fd_valid;
+  logic                        jump_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   jump_state_t                 jump_state;
-  jump_state_t                 jump_next_q;
   logic                        jump_clear;
-  logic                        jump_valid;
   logic                        phase_jump;
   logic                        phase_dir;
-  logic                        jump_seen_q;
-  logic                        jump_dir_q;
+  logic                        phase_dir_valid;
 
   // The normalization gain gets a register of its own, loaded a cycle ahead,
   // because the bits of the stage register drive too many loads for the
@@ -719,31 +717,25 @@ module tqm_car
       || stage_q[SPd].state != SUP_LOCKED;
 
   tqm_car_jump u_jump (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .err_valid (slc.valid),
-      .err       (slc.res.err),
-      .in_valid  (stage_q[SPd].valid && at_cycle(TPd, phase_q)),
-      .state_in  (stage_q[SPd].ctx.jump),
-      .pd        (pd_q),
-      .clear     (jump_clear),
-      .hold      (stage_q[SPd].freeze),
-      .out_valid (jump_valid),
-      .state_out (jump_state),
-      .phase_jump(phase_jump),
-      .phase_dir (phase_dir)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .err_valid      (slc.valid),
+      .err            (slc.res.err),
+      .in_valid       (stage_q[SPd].valid && at_cycle(TPd, phase_q)),
+      .state_in       (stage_q[SPd].ctx.jump),
+      .pd             (pd_q),
+      .qam            (stage_q[SPd].qam),
+      .clear          (jump_clear),
+      .hold           (stage_q[SPd].freeze),
+      .out_valid      (jump_valid),
+      .state_out      (jump_state),
+      .phase_jump     (phase_jump),
+      .phase_dir      (phase_dir),
+      .phase_dir_valid(phase_dir_valid)
   );
 
   // Both detectors finish after TMet, so the metrics come from the state read.
-  // The frequency detector state arrives in the cycle of the segment write and
-  // the jump detector state is kept for it.
-  always_ff @(posedge clk) begin
-    if (jump_valid) begin
-      jump_next_q <= jump_state;
-      jump_seen_q <= phase_jump;
-      jump_dir_q  <= phase_dir;
-    end
-  end
+  // Their states and the jump report arrive in the cycle of the segment write.
 
   // ---------------------------------------------------------------------------
   // Context write and outputs
@@ -758,25 +750,27 @@ module tqm_car
     write_ctx.slope_avg1 = avg1_q;
     write_ctx.slope_avg2 = avg2_q;
     write_ctx.fd         = fd_state;
-    write_ctx.jump       = jump_next_q;
-    write_ctx.jump_seen  = jump_seen_q;
-    write_ctx.jump_dir   = jump_dir_q;
+    write_ctx.jump       = jump_state;
+    write_ctx.jump_seen  = phase_jump;
+    write_ctx.jump_dir   = phase_dir;
+    write_ctx.jump_valid = phase_dir_valid;
     if (stage_q[SWr].save) begin
       write_ctx.save_fine   = integ2_q;
       write_ctx.save_coarse = stage_q[SWr].ctx.coarse;
     end
   end
 
-  assign seg.wr_valid      = stage_q[SWr].valid && at_cycle(TCarWr, phase_q);
-  assign seg.wr_data       = write_ctx;
+  assign seg.wr_valid        = stage_q[SWr].valid && at_cycle(TCarWr, phase_q);
+  assign seg.wr_data         = write_ctx;
 
-  assign coarse.valid      = stage_q[SCoarse].valid && at_cycle(TCoarse, phase_q);
-  assign coarse.freq       = stage_q[SCoarse].mix;
+  assign coarse.valid        = stage_q[SCoarse].valid && at_cycle(TCoarse, phase_q);
+  assign coarse.freq         = stage_q[SCoarse].mix;
 
-  assign met.car_freq      = stage_q[SMet].ctx.integ;
-  assign met.fd_lock       = stage_q[SMet].ctx.fd.count == FdCountW'(FdLockRun);
-  assign met.sweep_expired = stage_q[SMet].expired;
-  assign met.phase_jump    = stage_q[SMet].ctx.jump_seen;
-  assign met.phase_dir     = stage_q[SMet].ctx.jump_dir;
+  assign met.car_freq        = stage_q[SMet].ctx.integ;
+  assign met.fd_lock         = stage_q[SMet].ctx.fd.count == FdCountW'(FdLockRun);
+  assign met.sweep_expired   = stage_q[SMet].expired;
+  assign met.phase_jump      = stage_q[SMet].ctx.jump_seen;
+  assign met.phase_dir       = stage_q[SMet].ctx.jump_dir;
+  assign met.phase_dir_valid = stage_q[SMet].ctx.jump_valid;
 
 endmodule

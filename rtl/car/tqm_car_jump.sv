@@ -13,20 +13,28 @@ module tqm_car_jump
     input  logic                    in_valid,
     input  jump_state_t             state_in,
     input  logic signed [DataW-1:0] pd,
+    input  qam_e                    qam,
     input  logic                    clear,
     input  logic                    hold,
     output logic                    out_valid,
     output jump_state_t             state_out,
     output logic                    phase_jump,
-    output logic                    phase_dir
+    output logic                    phase_dir,
+    output logic                    phase_dir_valid
 );
 
   localparam int unsigned WideW = DataW + 1;
   localparam int unsigned MagDiffW = JumpMagW + 1;
-  localparam int unsigned OlderW = JumpW + 2;
+  localparam int unsigned TurnDiffW = JumpTurnW + 1;
+  localparam int unsigned PairW = JumpEnergyW + 1;
+  localparam int unsigned Ranks = JumpTaps * (JumpTaps - 1) / 2;
   localparam logic signed [WideW-1:0] NarrowMax = (1 <<< (JumpW - 1)) - 1;
   localparam logic signed [WideW-1:0] NarrowMin = -(1 <<< (JumpW - 1));
   localparam logic signed [WideW-1:0] NarrowRound = 1 <<< (JumpNarrow - 1);
+
+  typedef logic [JumpW-1:0] magnitude_t;
+  typedef logic [JumpTaps-1:0][JumpEnergyW-1:0] energies_t;
+  typedef logic signed [JumpTaps-1:0][JumpW-1:0] turns_t;
 
   function automatic logic signed [JumpW-1:0] narrow(input logic signed [DataW-1:0] value);
     logic signed [WideW-1:0] rounded;
@@ -34,6 +42,16 @@ module tqm_car_jump
     if (rounded > NarrowMax) return JumpW'(NarrowMax);
     if (rounded < NarrowMin) return JumpW'(NarrowMin);
     return JumpW'(rounded);
+  endfunction
+
+  // -2^11 gives 2^11, which still fits the unsigned word
+  function automatic magnitude_t magnitude(input logic signed [JumpW-1:0] value);
+    return value[JumpW-1] ? magnitude_t'(-value) : magnitude_t'(value);
+  endfunction
+
+  // Rank flag of entries i < j in a row of JumpTaps * (JumpTaps - 1) / 2
+  function automatic int unsigned rank_index(input int unsigned i, input int unsigned j);
+    return i * (2 * JumpTaps - i - 1) / 2 + (j - i - 1);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -78,112 +96,210 @@ module tqm_car_jump
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: narrowed phase error, partial sums, average difference
+  // Stage 1: narrowed phase error, leaving symbol, partial sums
   // ---------------------------------------------------------------------------
-  logic signed [   JumpW-1:0] newest1_q;
-  logic        [JumpSumW-1:0] pair1_q;
-  logic signed [  OlderW-1:0] older1_q;
-  logic signed [MagDiffW-1:0] magdiff1_q;
+  logic signed [      JumpW-1:0] newest1_q;
+  logic                          dir_qam1_q;
+  logic        [      PairW-1:0] pair01_1_q;
+  logic        [      PairW-1:0] pair23_1_q;
+  logic signed [   MagDiffW-1:0] magdiff1_q;
+  magnitude_t                    last1_q;
+  logic signed [   MagDiffW-1:0] magdiff;
+  logic        [JumpEnergyW-1:0] leaving;
+
+  assign leaving = state_in.u[JumpTaps-1];
+  assign magdiff = $signed({1'b0, leaving, JumpMagShift'(0)}) - $signed({1'b0, state_in.mag});
 
   always_ff @(posedge clk) begin
     newest1_q  <= narrow(pd);
-    pair1_q    <= JumpSumW'(state_in.u[0]) + JumpSumW'(state_in.u[1]);
-    older1_q   <= OlderW'($signed(state_in.x[3])) + OlderW'($signed(state_in.x[2]));
-    magdiff1_q <= $signed({1'b0, state_in.u[3], JumpMagShift'(0)}) - $signed({1'b0, state_in.mag});
+    dir_qam1_q <= jump_dir_qam(qam);
+    pair01_1_q <= PairW'(state_in.u[0]) + PairW'(state_in.u[1]);
+    pair23_1_q <= PairW'(state_in.u[2]) + PairW'(state_in.u[3]);
+    magdiff1_q <= magdiff;
+    last1_q    <= magnitude(state_in.x[JumpTaps-1]);
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: energy sum, doublet without the newest, average
+  // Stage 2: means, window ranks, energy sums
   // ---------------------------------------------------------------------------
-  logic        [   JumpSumW-1:0] sum2_q;
-  logic signed [     OlderW-1:0] doublet2_q;
+  energies_t                     window2;
+  logic        [      Ranks-1:0] above2_q;
+  logic        [   JumpSumW-1:0] quad2_q;
+  logic        [      PairW-1:0] tail2_q;
   logic        [   JumpMagW-1:0] mag2_q;
+  logic signed [  TurnDiffW-1:0] turndiff2_q;
   logic signed [      JumpW-1:0] newest2_q;
   logic        [JumpEnergyW-1:0] energy2_q;
+  logic                          dir_qam2_q;
+
+  assign window2 = energies_t'({state_q[1].u[JumpTaps-2:0], energy_q});
+
+  // Entry i ranks above entry j > i unless j holds more energy
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < JumpTaps; i++) begin
+      for (int unsigned j = i + 1; j < JumpTaps; j++) begin
+        above2_q[rank_index(i, j)] <= window2[i] >= window2[j];
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
-    sum2_q     <= pair1_q + JumpSumW'(state_q[1].u[2]);
-    doublet2_q <= older1_q - OlderW'($signed(state_q[1].x[0]));
-    mag2_q     <= JumpMagW'($signed({1'b0, state_q[1].mag}) + (magdiff1_q >>> JumpMagShift));
-    newest2_q  <= newest1_q;
-    energy2_q  <= energy_q;
+    quad2_q     <= JumpSumW'(pair01_1_q) + JumpSumW'(pair23_1_q);
+    tail2_q     <= PairW'(state_q[1].u[JumpTaps-2]) + PairW'(energy_q);
+    mag2_q      <= JumpMagW'($signed({1'b0, state_q[1].mag}) + (magdiff1_q >>> JumpMagShift));
+    turndiff2_q <= $signed({1'b0, last1_q, JumpMagShift'(0)}) - $signed({1'b0, state_q[1].turn});
+    newest2_q   <= newest1_q;
+    energy2_q   <= energy_q;
+    dir_qam2_q  <= dir_qam1_q;
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: threshold and direction
+  // Stage 3: window energy, limits, the two largest entries
   // ---------------------------------------------------------------------------
-  logic        [ JumpLimitW-1:0] limit3_q;
-  logic                          floor3_q;
-  logic                          up3_q;
-  logic        [   JumpSumW-1:0] sum3_q;
-  logic        [   JumpMagW-1:0] mag3_q;
-  logic signed [      JumpW-1:0] newest3_q;
-  logic        [JumpEnergyW-1:0] energy3_q;
+  turns_t                                     turns3;
+  logic       [   JumpTaps-1:0][JumpTaps-1:0] beats3;
+  logic       [   JumpTaps-1:0]               first3;
+  logic       [   JumpTaps-1:0]               second3;
+  logic       [   JumpTaps-2:0]               adjacent3_q;
+  magnitude_t [   JumpTaps-1:0]               size3_q;
+  turns_t                                     turns3_q;
+  logic       [   JumpSumW-1:0]               sum3_q;
+  logic       [ JumpLimitW-1:0]               limit3_q;
+  logic       [  JumpTurnW-1:0]               turn3_q;
+  logic       [   JumpMagW-1:0]               mag3_q;
+  logic       [JumpEnergyW-1:0]               energy3_q;
+  logic                                       dir_qam3_q;
 
-  always_ff @(posedge clk) begin
-    limit3_q  <= JumpLimitW'(mag2_q) * JumpFactor;
-    floor3_q  <= sum2_q > JumpSumW'(JumpFloor);
-    up3_q     <= doublet2_q > OlderW'(newest2_q);
-    sum3_q    <= sum2_q;
-    mag3_q    <= mag2_q;
-    newest3_q <= newest2_q;
-    energy3_q <= energy2_q;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 4: watch for the largest energy, report, next state
-  // ---------------------------------------------------------------------------
-  jump_state_t                 next;
-  logic        [JumpFillW-1:0] fill;
-  logic                        over;
-  logic                        start;
-  logic                        larger;
-  logic                        found;
-
-  assign fill = state_q[3].fill == JumpFillW'(JumpArm) ? state_q[3].fill : state_q[3].fill + 1'b1;
-  assign over = floor3_q && JumpLimitW'({sum3_q, JumpMagShift'(0)}) > limit3_q;
-  assign start  = state_q[3].watch == '0 && state_q[3].hold == '0 && fill == JumpFillW'(JumpArm) && over;
-  assign larger = sum3_q > state_q[3].peak;
-  assign found = state_q[3].watch == JumpWatchW'(1);
+  assign turns3 = turns_t'({state_q[2].x[JumpTaps-2:0], newest2_q});
 
   always_comb begin
-    next      = state_q[3];
-    next.x[0] = newest3_q;
-    next.u[0] = energy3_q;
-    for (int i = 1; i < JumpTaps; i++) begin
-      next.x[i] = state_q[3].x[i-1];
-      next.u[i] = state_q[3].u[i-1];
+    for (int unsigned i = 0; i < JumpTaps; i++) begin
+      beats3[i][i] = 1'b0;
+      for (int unsigned j = i + 1; j < JumpTaps; j++) begin
+        beats3[i][j] = above2_q[rank_index(i, j)];
+        beats3[j][i] = !above2_q[rank_index(i, j)];
+      end
     end
-    next.mag  = mag3_q;
-    next.fill = fill;
+    for (int unsigned i = 0; i < JumpTaps; i++) begin
+      first3[i]  = $countones(beats3[i]) == JumpTaps - 1;
+      second3[i] = $countones(beats3[i]) == JumpTaps - 2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned k = 0; k < JumpTaps - 1; k++) begin
+      adjacent3_q[k] <= first3[k] && second3[k+1] || second3[k] && first3[k+1];
+    end
+    for (int unsigned i = 0; i < JumpTaps; i++) size3_q[i] <= magnitude(turns3[i]);
+    turns3_q   <= turns3;
+    sum3_q     <= quad2_q + JumpSumW'(tail2_q);
+    limit3_q   <= JumpLimitW'(mag2_q) * JumpFactor;
+    turn3_q    <= JumpTurnW'($signed({1'b0, state_q[2].turn}) + (turndiff2_q >>> JumpMagShift));
+    mag3_q     <= mag2_q;
+    energy3_q  <= energy2_q;
+    dir_qam3_q <= dir_qam2_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: threshold, turn pair and direction
+  // ---------------------------------------------------------------------------
+  localparam int unsigned TurnLimitW = JumpTurnW + 2;
+
+  logic        [   JumpTaps-1:0] large4;
+  logic                          over4;
+  logic        [  JumpFillW-1:0] fill4;
+  logic        [   JumpTaps-2:0] pair4;
+  logic        [   JumpTaps-2:0] up4;
+  logic                          over4_q;
+  logic                          pair4_q;
+  logic                          up4_q;
+  logic                          larger4_q;
+  logic        [  JumpFillW-1:0] fill4_q;
+  logic        [   JumpSumW-1:0] sum4_q;
+  logic        [  JumpTurnW-1:0] turn4_q;
+  logic        [   JumpMagW-1:0] mag4_q;
+  logic signed [      JumpW-1:0] newest4_q;
+  logic        [JumpEnergyW-1:0] energy4_q;
+
+  assign over4 = sum3_q > JumpSumW'(JumpFloor) && JumpLimitW'({sum3_q, JumpMagShift'(0)}) > limit3_q;
+  assign fill4 = state_q[3].fill == JumpFillW'(JumpArm) ? state_q[3].fill : state_q[3].fill + 1'b1;
+
+  always_comb begin
+    for (int unsigned i = 0; i < JumpTaps; i++) begin
+      large4[i] = TurnLimitW'({size3_q[i], JumpMagShift'(0)})
+          > TurnLimitW'(turn3_q) * TurnLimitW'(JumpTurnFactor);
+    end
+    for (int unsigned k = 0; k < JumpTaps - 1; k++) begin
+      pair4[k] = adjacent3_q[k] && large4[k] && large4[k+1]
+          && turns3_q[k][JumpW-1] != turns3_q[k+1][JumpW-1];
+      up4[k] = pair4[k] && !turns3_q[k+1][JumpW-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    over4_q   <= over4;
+    pair4_q   <= dir_qam3_q && |pair4;
+    up4_q     <= dir_qam3_q && |up4;
+    larger4_q <= sum3_q > state_q[3].peak;
+    fill4_q   <= fill4;
+    sum4_q    <= sum3_q;
+    turn4_q   <= turn3_q;
+    mag4_q    <= mag3_q;
+    newest4_q <= turns3_q[0];
+    energy4_q <= energy3_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 5: watch for the largest energy, report, next state
+  // ---------------------------------------------------------------------------
+  jump_state_t next;
+  logic        start;
+  logic        found;
+
+  assign start = state_q[4].watch == '0 && state_q[4].hold == '0
+      && fill4_q == JumpFillW'(JumpArm) && over4_q;
+  assign found = state_q[4].watch == JumpWatchW'(1);
+
+  always_comb begin
+    next      = state_q[4];
+    next.x    = turns_t'({state_q[4].x[JumpTaps-2:0], newest4_q});
+    next.u    = energies_t'({state_q[4].u[JumpTaps-2:0], energy4_q});
+    next.mag  = mag4_q;
+    next.turn = turn4_q;
+    next.fill = fill4_q;
     if (start) begin
       next.watch = JumpWatchW'(JumpWatch);
-      next.peak  = sum3_q;
-      next.up    = up3_q;
-    end else if (state_q[3].watch != '0) begin
-      next.watch = state_q[3].watch - 1'b1;
-      if (larger) begin
-        next.peak = sum3_q;
-        next.up   = up3_q;
+      next.peak  = sum4_q;
+      next.up    = up4_q;
+      next.valid = pair4_q;
+    end else if (state_q[4].watch != '0) begin
+      next.watch = state_q[4].watch - 1'b1;
+      if (larger4_q) begin
+        next.peak  = sum4_q;
+        next.up    = up4_q;
+        next.valid = pair4_q;
       end
     end
     if (found) next.hold = JumpHoldW'(JumpHoldOff);
-    else if (state_q[3].hold != '0) next.hold = state_q[3].hold - 1'b1;
+    else if (state_q[4].hold != '0) next.hold = state_q[4].hold - 1'b1;
   end
 
   always_ff @(posedge clk) begin
     if (clear_q[LJump-1]) begin
-      state_out  <= '0;
-      phase_jump <= 1'b0;
-      phase_dir  <= 1'b0;
+      state_out       <= '0;
+      phase_jump      <= 1'b0;
+      phase_dir       <= 1'b0;
+      phase_dir_valid <= 1'b0;
     end else if (hold_q[LJump-1]) begin
-      state_out  <= state_q[3];
-      phase_jump <= 1'b0;
-      phase_dir  <= 1'b0;
+      state_out       <= state_q[LJump-1];
+      phase_jump      <= 1'b0;
+      phase_dir       <= 1'b0;
+      phase_dir_valid <= 1'b0;
     end else begin
-      state_out  <= next;
-      phase_jump <= found;
-      phase_dir  <= found && next.up;
+      state_out       <= next;
+      phase_jump      <= found;
+      phase_dir       <= found && next.up;
+      phase_dir_valid <= found && next.valid;
     end
   end
 

@@ -104,6 +104,7 @@ package tqm_car_pkg;
   typedef struct packed {
     tqm_rcv_pkg::jump_state_t  jump;
     tqm_rcv_pkg::fd_state_t    fd;
+    logic                      jump_valid;
     logic                      jump_dir;
     logic                      jump_seen;
     logic signed [SlopeW-1:0]  slope_avg2;

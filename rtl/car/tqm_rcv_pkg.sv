@@ -150,37 +150,46 @@ package tqm_rcv_pkg;
   // ---------------------------------------------------------------------------
   // Phase-jump detector
   // ---------------------------------------------------------------------------
-  localparam int unsigned LJump = 4;
-  localparam int unsigned JumpTaps = 4;  // stored symbols
+  localparam int unsigned LJump = 5;
+  localparam int unsigned JumpTaps = 6;  // stored symbols and the window
   localparam int unsigned JumpW = 12;  // narrowed phase and slicer error
   localparam int unsigned JumpNarrow = 2;
   localparam int unsigned JumpSquareW = 2 * JumpW;
   localparam int unsigned JumpEnergyShift = 4;
   localparam int unsigned JumpEnergyW = 20;  // up to 2^19
-  localparam int unsigned JumpSumW = 21;  // three energies
+  localparam int unsigned JumpSumW = 22;  // six energies
   localparam int unsigned JumpMagShift = 8;
   localparam int unsigned JumpMagW = 28;  // M with 8 fraction bits
+  localparam int unsigned JumpTurnW = 20;  // A with 8 fraction bits
   localparam int unsigned JumpLimitW = 32;
-  localparam int unsigned JumpFactor = 20;  // threshold 20 M' / 256
+  localparam int unsigned JumpFactor = 28;  // threshold 28 M' / 256
+  localparam int unsigned JumpTurnFactor = 2;  // a turn exceeds 2 A' / 256
   localparam int unsigned JumpFloor = 64;
   localparam int unsigned JumpArm = 1024;
   localparam int unsigned JumpFillW = 11;
   localparam int unsigned JumpHoldOff = 16;
   localparam int unsigned JumpHoldW = 5;
-  localparam int unsigned JumpWatch = 4;  // symbols after the first crossing
+  localparam int unsigned JumpWatch = 6;  // symbols after the first crossing
   localparam int unsigned JumpWatchW = 3;
 
   typedef struct packed {
     logic [JumpTaps-1:0][JumpW-1:0]       x;      // entry 0 newest
     logic [JumpTaps-1:0][JumpEnergyW-1:0] u;
     logic [JumpMagW-1:0]                  mag;
+    logic [JumpTurnW-1:0]                 turn;
     logic [JumpSumW-1:0]                  peak;
     logic                                 up;
+    logic                                 valid;
     logic [JumpWatchW-1:0]                watch;
     logic [JumpHoldW-1:0]                 hold;
     logic [JumpFillW-1:0]                 fill;
   } jump_state_t;
 
   localparam int unsigned JumpStateW = $bits(jump_state_t);
+
+  // Direction only where a turn of the outer points follows the decision
+  function automatic logic jump_dir_qam(input qam_e qam);
+    return qam inside {QAM16, QAM64};
+  endfunction
 
 endpackage

@@ -39,6 +39,7 @@ interface tqm_csr_if;
   logic                                                 ev_diverge;
   logic                                                 ev_phase_jump;
   logic                                                 ev_phase_dir;
+  logic                                                 ev_phase_valid;
   logic                                                 ev_impulse;
 
   modport regs(
@@ -69,6 +70,7 @@ interface tqm_csr_if;
       input ev_diverge,
       input ev_phase_jump,
       input ev_phase_dir,
+      input ev_phase_valid,
       input ev_impulse
   );
 
@@ -103,6 +105,7 @@ interface tqm_csr_if;
       output ev_diverge,
       output ev_phase_jump,
       output ev_phase_dir,
+      output ev_phase_valid,
       output ev_impulse
   );
 

@@ -21,6 +21,7 @@ interface tqm_met_if;
   logic        sweep_expired;  // dwell at the sweep position expired
   logic        phase_jump;
   logic        phase_dir;  // 1 for +90 degrees
+  logic        phase_dir_valid;  // phase_dir holds a direction
   logic [31:0] car_freq;  // fine loop integrator, cycles per symbol 2^-32
 
   // timing and gain
@@ -36,6 +37,7 @@ interface tqm_met_if;
       output sweep_expired,
       output phase_jump,
       output phase_dir,
+      output phase_dir_valid,
       output car_freq
   );
   modport tim(output tim_freq);
@@ -52,6 +54,7 @@ interface tqm_met_if;
       input sweep_expired,
       input phase_jump,
       input phase_dir,
+      input phase_dir_valid,
       input car_freq,
       input tim_freq,
       input power,

@@ -295,6 +295,7 @@ package tqm_pkg;
     logic        phase_jump;
     // verilog_format: off
     logic        phase_dir;      // 1 for +90 degrees
+    logic        phase_dir_valid;  // phase_dir holds a direction
     logic [23:0] band_hi;        // band-edge power average above the carrier
     logic [23:0] band_lo;        // band-edge power average below the carrier
     logic        sweep_expired;  // dwell at the sweep position expired

@@ -135,6 +135,7 @@ module tqm_reg
   sup_state_e  [  NumCh-1:0]                            st_state;
   logic        [  NumCh-1:0]                            st_saved_valid;
   logic        [  NumCh-1:0]                            st_jump_dir;
+  logic        [  NumCh-1:0]                            st_jump_valid;
   logic        [  NumCh-1:0][        15:0]              st_mer;
   logic        [  NumCh-1:0][        31:0]              st_car_freq;
   logic        [  NumCh-1:0][        31:0]              st_tim_freq;
@@ -240,6 +241,7 @@ module tqm_reg
         st_state[ch]       <= SUP_OFF;
         st_saved_valid[ch] <= 1'b0;
         st_jump_dir[ch]    <= 1'b0;
+        st_jump_valid[ch]  <= 1'b0;
         st_mer[ch]         <= '0;
         st_car_freq[ch]    <= '0;
         st_tim_freq[ch]    <= '0;
@@ -247,7 +249,10 @@ module tqm_reg
       end else if (csr.st_valid && csr.st_ch == ChW'(ch)) begin
         st_state[ch]       <= csr.st_state;
         st_saved_valid[ch] <= csr.st_saved_valid;
-        if (csr.ev_phase_jump) st_jump_dir[ch] <= csr.ev_phase_dir;
+        if (csr.ev_phase_jump) begin
+          st_jump_dir[ch]   <= csr.ev_phase_dir;
+          st_jump_valid[ch] <= csr.ev_phase_valid;
+        end
         st_mer[ch]      <= csr.st_mer;
         st_car_freq[ch] <= csr.st_car_freq;
         st_tim_freq[ch] <= csr.st_tim_freq;
@@ -437,7 +442,8 @@ module tqm_reg
         case (dec.offset)
           StatState: begin
             rd_value = {
-              23'd0,
+              22'd0,
+              st_jump_valid[dec.ch],
               st_jump_dir[dec.ch],
               restart_pending[dec.ch],
               enable_q[dec.ch],

@@ -69,6 +69,7 @@ module tqm_sup
     logic [15:0] tap_energy;
     logic        phase_jump;
     logic        phase_dir;
+    logic        phase_dir_valid;
     logic [31:0] car_freq;
     logic [31:0] tim_freq;
     logic [15:0] power;
@@ -181,6 +182,7 @@ module tqm_sup
           tap_energy: met.tap_energy,
           phase_jump: met.phase_jump,
           phase_dir: met.phase_dir,
+          phase_dir_valid: met.phase_dir_valid,
           car_freq: met.car_freq,
           tim_freq: met.tim_freq,
           power: met.power,
@@ -569,6 +571,7 @@ module tqm_sup
   assign csr.ev_diverge     = write && enabled && next_q.ev_diverge;
   assign csr.ev_phase_jump  = write && met_q[1].phase_jump;
   assign csr.ev_phase_dir   = write && met_q[1].phase_dir;
+  assign csr.ev_phase_valid = write && met_q[1].phase_dir_valid;
   assign csr.ev_impulse     = write && next_q.ev_impulse;
 
   // ---------------------------------------------------------------------------
