@@ -399,17 +399,20 @@ six-symbol window against the running mean of the energy that has left the
 window.
 
 A symbol with a part F of its filtered energy after a +90-degree jump is
-turned by θ = atan(F / (1 - F)). The same sample is the next symbol turned
-by -(90 - θ), so one symbol does not show the direction, and only the order
-of the turned symbols does. Since pd = imag(e conj(a)) / 16 for the decision
+turned by θ = atan(F / (1 - F)). The same sample is the symbol of the new
+frame turned back by 90 - θ, so one symbol does not show the direction, and
+only the order of the turned symbols does. Since pd = imag(e conj(a)) / 16 for the decision
 a, pd is the turn of a symbol against its own decision. A jump that falls
 between two symbol instants turns the earlier symbol forward in the old
 frame and the later one backward in the new frame, and the two largest
 energies of the window then lie on adjacent symbols whose pd have opposite
-signs. The detector gives the direction from the sign of the older pd in
-that case only, and marks it with ``phase_dir_valid``. A jump close to a
-symbol instant turns one symbol by about 45 degrees and its neighbours by a
-few degrees only, so no pair is found and the direction is not given.
+signs. pd follows the turn only while the turned point stays inside its
+decision cell, so the pair must also hold most of the window energy and
+stay below one squared grid unit. The detector gives the direction from the
+sign of the older pd in that case only, and marks it with
+``phase_dir_valid``. A jump close to a symbol instant turns one symbol by
+about 45 degrees and its neighbours by a few degrees only, so no pair is
+found and the direction is not given.
 
 State
 ^^^^^
@@ -466,16 +469,17 @@ and i1 the index of the largest w[i] with i other than i0, each the
 smallest index among equal values. With o = max(i0, i1) and
 n = min(i0, i1), the older and the newer symbol of the two,
 
-  pair = (o = n + 1) and (z[o] z[n] < 0) and (256 \|z[o]\| > 2 A') and
-  (256 \|z[n]\| > 2 A') and (``qam`` is 16- or 64-QAM)
+  pair = (o = n + 1) and (w[i0] < 1024) and (3 (w[i0] + w[i1]) > 2 S) and
+  (z[o] z[n] < 0) and (256 \|z[o]\| > 2 A') and (256 \|z[n]\| > 2 A') and
+  (``qam`` is 16- or 64-QAM)
 
   dir = pair and (z[o] > 0)
 
 The watch starts when
 
-  (W = 0) and (H = 0) and (fill' = 1024) and (256 S > 28 M') and (S > 64)
+  (W = 0) and (H = 0) and (fill' = 1024) and (256 S > K M') and (S > 256)
 
-and then W' = 6, P' = S, ``up``' = dir and ``valid``' = pair. While W > 0,
+with the factor K of the Thresholds table, and then W' = 6, P' = S, ``up``' = dir and ``valid``' = pair. While W > 0,
 W' = W - 1, and P' = S, ``up``' = dir and ``valid``' = pair when S > P. A
 jump is reported in the symbol with W = 1:
 
@@ -494,55 +498,83 @@ dropped.
 Thresholds
 ^^^^^^^^^^
 
-The test 256 S > 28 M' asks for a six-symbol energy above 28 times the mean
-energy of one symbol, 4.7 times its own mean. The mean settles within the
-1,024 symbols of the fill (to 98%). At a factor of 26 the rule gave two
-false alarms in the floating-point receiver, one at 64-QAM in
-``phase_jump_fa31`` and one at 256-QAM in ``phase_jump_frac`` away from
-its jumps. Both were clusters of noise peaks with a window energy of 26.2
-and 26.9 times the mean and no turn of the decisions, the far tail of the
-six-symbol energy of the noise. The next highest window without a jump was
-23.8 times the mean, so 28 leaves a margin over both. The floor of 64 stops
-a detection on quantization noise at a very high MER.
+The following table gives the factor K of each constellation. Codes 5 to 7
+use the factor of code 4.
+
+=========  ====  ====
+Code       M     K
+=========  ====  ====
+0          16    28
+1          32    36
+2          64    36
+3          128   28
+4          256   28
+=========  ====  ====
+
+The test 256 S > K M' asks for a six-symbol energy above K times the mean
+energy of one symbol, 4.7 times its own mean for K = 28. The mean settles
+within the 1,024 symbols of the fill (to 98%). At 256-QAM the slicer error
+of a turned symbol is bounded by its decision cell, and the burst of a jump
+reaches only 13 to 40 times the mean, so K stays at 28 there. At 16- and
+64-QAM the burst of most jumps reaches 30 to 150 times the mean.
+
+The false alarms seen during the choice of these values were all clusters
+of two or three noise peaks of 10 to 12 times the mean within the window,
+with no turn of the decisions before and after the report. A factor of 26
+gave one at 64-QAM in ``phase_jump_fa31`` and one at 256-QAM in
+``phase_jump_frac`` in the floating-point receiver. On the bit-exact model,
+K = 28 with a floor of 64 gave one at 16-QAM in ``phase_jump_fa31`` and
+eight at 16- and 64-QAM in the pull-in runs, K = 32 at 64-QAM left two. At
+a high MER the mean is small, and such a cluster of 16-QAM carries about a
+fifth of a squared grid unit, which the floor of 256 (a quarter) removes.
+At 64-QAM the factor of 36 removes the rest. The factors of the cross
+constellations follow their square neighbours and were not measured.
 
 A pd of either sign above twice the mean of \|x\| is taken as a turn. The
-direction is left out at 32-, 128- and 256-QAM, where a turn of 20 to 70
-degrees carries even a corner point across several decision cells, so the
-sign of pd against the decision no longer follows the turn. In the
-floating-point runs below the pair rule at 256-QAM gave 0 of 5 directions
-right.
+pair must hold two thirds of the window energy, because a jump at a symbol
+instant at 16-QAM and 25 dB spreads its energy over four symbols, and the
+two largest of them then gave two wrong directions on the model. The
+energy of each symbol of the pair must stay below 1,024, an error of one
+grid unit, because a larger turn carries the point across its decision cell
+and the sign of pd no longer follows the turn. The direction is left out
+at 32-, 128- and 256-QAM, where a turn of 20 to 70 degrees carries even a
+corner point across several cells.
 
 Limits
 ^^^^^^
 
-At 256-QAM the slicer error of a turned symbol is bounded by its decision
-cell, so a turned symbol carries at most about 5.4 times the mean error
-energy at 31.4 dB, against 20 to 150 times at 16-QAM. A jump near a symbol
-instant spreads that energy over about eight symbols, and part of these
-jumps stays below a threshold that keeps the noise of the clean runs out.
+A jump that falls near the middle between two symbol instants turns both
+neighbours by a few degrees only, and a jump near a symbol instant at
+256-QAM spreads a cell-bounded error over about eight symbols. Part of
+these jumps stays below a threshold that keeps the noise of the clean runs
+out. The direction is given for a small part of the jumps, all of them at
+16-QAM in the runs below.
 
-The rule was measured in the floating-point receiver over the locked
-symbols of ``phase_jump_ci``, ``phase_jump_frac_ci``, ``phase_jump_p90``,
-``phase_jump_m90`` and ``phase_jump_frac`` (jumps on symbol instants and
-at random fractions of a symbol, 16-QAM at 25 and 31.4 dB, 64- and 256-QAM
-at 31.4 dB), and over ``phase_jump_fa`` and ``phase_jump_fa31`` without
-jumps (residual FM of 100 kHz peak to peak). A jump counts as reported when
-a report follows it within 64 symbols, and every other report is a false
-alarm. The following table gives the results of
-``dv/stim/tqm_jump_study.py`` with ``--rule fixed``.
+The rule was measured over the locked symbols of ``phase_jump_ci``,
+``phase_jump_frac_ci``, ``phase_jump_p90``, ``phase_jump_m90`` and
+``phase_jump_frac`` (jumps on symbol instants and at random fractions of a
+symbol, 16-QAM at 25 and 31.4 dB, 64- and 256-QAM at 31.4 dB), and over
+``phase_jump_fa`` and ``phase_jump_fa31`` without jumps (residual FM of
+100 kHz peak to peak). A jump counts as reported when a report follows it
+within 64 symbols, and every other report is a false alarm. The following
+table gives the results of the floating-point receiver (``make
+jump-study``) and of the bit-exact model (``make model-jump``).
 
 =======================================  ==============  ==============  ==============
 Measure                                  16-QAM          64-QAM          256-QAM
 =======================================  ==============  ==============  ==============
-Jumps reported                           39 of 39        20 of 23        44 of 59
-Directions given (``phase_dir_valid``)   8               4               0
-Directions given and right               7 of 8          4 of 4          none given
-False alarms in the locked symbols       0 in 638,443    0 in 512,546    0 in 681,087
+Jumps reported, receiver                 39 of 39        20 of 23        44 of 59
+Jumps reported, model                    38 of 39        24 of 26        45 of 65
+Directions given and right, receiver     6 of 6          none given      none given
+Directions given and right, model        6 of 6          none given      none given
+False alarms, receiver                   0 in 638,443    0 in 512,546    0 in 681,087
+False alarms, model                      0 in 647,656    0 in 555,551    0 in 748,665
 =======================================  ==============  ==============  ==============
 
-The rule therefore reports every 16-QAM jump of these cases and three
-quarters of the 256-QAM ones, and gives a direction for about a fifth of
-the jumps at 16- and 64-QAM.
+The model was also run over the pull-in runs (``pullin5``, ``pullin18``,
+``pullin5_all_*`` and ``pullin18_all_*``) and the FM runs (``fm100k_1mbd``
+and ``fm100k_7mbd``) with ``make model-long``, none of which holds a jump.
+It gave no report in them.
 
 Pipeline
 ^^^^^^^^
