@@ -155,8 +155,45 @@ static std::string state_changes(const std::vector<ChannelStatus> &history)
 // -----------------------------------------------------------------------------
 // Phase-jump reports
 // -----------------------------------------------------------------------------
+// Quarter turn and share of matching symbols of the beats first to last
+// against the transmitted symbols, at the lag within 16 of the given one that
+// matches best. A report whose turn differs before and after it follows a
+// slip of the carrier, and one without a change is a false alarm.
+static std::pair<int, double> quarter_turn(const std::vector<Beat> &beats, const StimChannel &channel, long lag,
+                                           long first, long last)
+{
+    const int levels = constellation_of(channel.qam).levels;
+    long best = -1, count = 0;
+    int turn = -1;
+    for (int rotation = 0; rotation < 4; ++rotation)
+        for (long shift = std::max(lag - 16, 0L); shift <= lag + 16; ++shift) {
+            long hits = 0, total = 0;
+            for (long n = std::max(first, 0L); n <= last && n < (long)beats.size(); ++n) {
+                const long s = n - shift;
+                if (s < 0 || s >= (long)channel.sym_i.size())
+                    continue;
+                int i = 2 * beats[n].level_i - (levels - 1);
+                int q = 2 * beats[n].level_q - (levels - 1);
+                for (int k = 0; k < rotation; ++k) {
+                    const int t = i;
+                    i = -q;
+                    q = t;
+                }
+                hits += i == channel.sym_i[s] && q == channel.sym_q[s];
+                ++total;
+            }
+            if (hits > best) {
+                best = hits;
+                count = total;
+                turn = rotation;
+            }
+        }
+    return {turn, count ? (double)best / count : 0.0};
+}
+
 // A report within 64 symbols after a listed jump detects it, and every other
-// report is printed with its beat, so that it can be traced.
+// report is printed with its beat and the quarter turn of the decisions
+// before and after it.
 static void report_jumps(const StimChannel &channel, const std::vector<Beat> &beats,
                          const std::vector<ChannelStatus> &history, long lag)
 {
@@ -165,9 +202,6 @@ static void report_jumps(const StimChannel &channel, const std::vector<Beat> &be
     for (size_t n = 0; n < beats.size(); ++n)
         if (beats[n].phase_jump)
             reports.push_back((long)n);
-    if (reports.empty() && channel.phase_jumps.empty())
-        return;
-
     std::vector<bool> matched(reports.size(), false);
     long jumps = 0, detected = 0, given = 0, right = 0, locked = 0;
     for (const StimEvent &jump : channel.phase_jumps) {
@@ -195,7 +229,12 @@ static void report_jumps(const StimChannel &channel, const std::vector<Beat> &be
     for (size_t k = 0; k < reports.size(); ++k)
         if (!matched[k]) {
             ++count;
-            alarms += " " + std::to_string(reports[k]);
+            const auto before = quarter_turn(beats, channel, lag, reports[k] - 300, reports[k] - 44);
+            const auto after = quarter_turn(beats, channel, lag, reports[k] + 44, reports[k] + 300);
+            char text[96];
+            snprintf(text, sizeof text, " %ld(turn %d %.2f to %d %.2f)", reports[k], before.first, before.second,
+                     after.first, after.second);
+            alarms += text;
         }
     printf("  ch %2d jumps %ld detected %ld given %ld right %ld alarms %ld locked %ld%s%s\n", channel.index, jumps,
            detected, given, right, count, locked, count ? " at" : "", alarms.c_str());

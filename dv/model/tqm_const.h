@@ -123,9 +123,10 @@ constexpr int kJumpMagShift          = 8;        // M and A averages and fractio
 constexpr int64_t kJumpArm           = 1024;
 constexpr int64_t kJumpWatch         = 6;
 constexpr int64_t kJumpHoldOff       = 16;
-constexpr int64_t kJumpFactor        = 28;       // threshold 28 M'/256 on S
-constexpr int64_t kJumpFloor         = 64;
+constexpr int64_t kJumpFactor[5]     = {28, 36, 36, 28, 28};   // threshold on S in M'/256
+constexpr int64_t kJumpFloor         = 256;
 constexpr int64_t kJumpTurnFactor    = 2;        // a turn exceeds 2 A'/256
+constexpr int64_t kJumpCell          = 1024;     // u of an error of one grid unit
 constexpr bool kJumpDirOrder[5]      = {true, false, true, false, false};
 
 // -----------------------------------------------------------------------------

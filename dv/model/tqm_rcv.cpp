@@ -153,7 +153,7 @@ JumpOutput jump_update(JumpState &state, int64_t pd, const cplx &err, int code, 
     state.mag = state.mag + asr((last_u << kJumpMagShift) - state.mag, kJumpMagShift);
     state.turn = state.turn + asr((std::abs(last_x) << kJumpMagShift) - state.turn, kJumpMagShift);
     state.fill = std::min(state.fill + 1, kJumpArm);
-    const bool over = (s << kJumpMagShift) > kJumpFactor * state.mag && s > kJumpFloor;
+    const bool over = (s << kJumpMagShift) > kJumpFactor[std::min(code, 4)] * state.mag && s > kJumpFloor;
 
     // Turn pair on the two largest energies, lowest index first among equals
     int first = 0;
@@ -167,7 +167,8 @@ JumpOutput jump_update(JumpState &state, int64_t pd, const cplx &err, int code, 
     const int newer = std::min(first, second);
     const int older = std::max(first, second);
     const int64_t limit = kJumpTurnFactor * state.turn;
-    const bool pair = older == newer + 1 && z[older] * z[newer] < 0 &&
+    const bool pair = older == newer + 1 && w[first] < kJumpCell && 3 * (w[first] + w[second]) > 2 * s &&
+                      z[older] * z[newer] < 0 &&
                       (std::abs(z[older]) << kJumpMagShift) > limit &&
                       (std::abs(z[newer]) << kJumpMagShift) > limit && kJumpDirOrder[std::min(code, 4)];
     const bool up = pair && z[older] > 0;
