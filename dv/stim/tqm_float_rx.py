@@ -87,10 +87,12 @@ BAND_AVERAGE   = 256
 JUMP_SPAN      = 6          # symbols in the error energy window
 JUMP_ARM       = 1024
 JUMP_AVERAGE   = 256
-JUMP_FACTOR    = 28.0       # energy of six symbols against the mean of one
+JUMP_FACTOR    = {16: 28.0, 32: 36.0, 64: 36.0, 128: 28.0, 256: 28.0}   # six symbols against one
+JUMP_FLOOR     = 0.25       # window energy, squared half spacings
 JUMP_WATCH     = 6
 JUMP_HOLD      = 16
 JUMP_TURN      = 2.0        # a turn exceeds twice the mean of |turn|
+JUMP_CELL      = 1.0        # largest pair energy that leaves a point in its cell
 JUMP_DIR_ORDERS = (16, 64)  # constellations that are given a direction
 
 # =============================================================================
@@ -405,7 +407,8 @@ class JumpDetector:
         second = max((i for i in range(JUMP_SPAN) if i != first), key=lambda i: (u[i], -i))
         newer, older = min(first, second), max(first, second)
         limit = JUMP_TURN * self.turn_mean
-        if (older == newer + 1 and turns[older] * turns[newer] < 0.0 and abs(turns[older]) > limit
+        if (older == newer + 1 and u[first] < JUMP_CELL and 3.0 * (u[first] + u[second]) > 2.0 * sum(u)
+                and turns[older] * turns[newer] < 0.0 and abs(turns[older]) > limit
                 and abs(turns[newer]) > limit and self.order in JUMP_DIR_ORDERS):
             return 1 if turns[older] > 0.0 else -1
         return 0
@@ -429,7 +432,8 @@ class JumpDetector:
                 self.hold = JUMP_HOLD
         elif self.hold > 0:
             self.hold -= 1
-        elif self.fill == JUMP_ARM and total > JUMP_FACTOR * self.magnitude:
+        elif (self.fill == JUMP_ARM and total > JUMP_FACTOR[self.order] * self.magnitude
+              and total > JUMP_FLOOR):
             self.watch = JUMP_WATCH
             self.peak, self.direction = total, direction
         self.u, self.turns = u, turns

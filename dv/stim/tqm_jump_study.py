@@ -66,8 +66,9 @@ def symbol_lag(decisions, active, symbols):
 
 JUMP_SPAN = 6               # symbols in the energy window
 JUMP_ARM_FIXED = 1024
-JUMP_FACTOR_FIXED = 28      # threshold 28 M'/256 on the window energy
-JUMP_FLOOR = 64
+JUMP_FACTOR_FIXED = {16: 28, 32: 36, 64: 36, 128: 28, 256: 28}   # threshold on S in M'/256
+JUMP_FLOOR = 256
+JUMP_CELL = 1024            # u of an error of one grid unit
 JUMP_WATCH_FIXED = 6
 JUMP_HOLD_FIXED = 16
 JUMP_TURN_FACTOR = 2        # a turn exceeds twice the mean of |x|
@@ -107,7 +108,8 @@ class FixedJump:
         second = max((i for i in range(JUMP_SPAN) if i != first), key=lambda i: (w[i], -i))
         newer, older = min(first, second), max(first, second)
         limit = JUMP_TURN_FACTOR * self.turn
-        if (older == newer + 1 and z[older] * z[newer] < 0 and 256 * abs(z[older]) > limit
+        if (older == newer + 1 and w[first] < JUMP_CELL and 3 * (w[first] + w[second]) > 2 * sum(w)
+                and z[older] * z[newer] < 0 and 256 * abs(z[older]) > limit
                 and 256 * abs(z[newer]) > limit and self.order in JUMP_DIR_ORDERS):
             return z[older] > 0
         return None
@@ -127,7 +129,7 @@ class FixedJump:
 
         report = None
         if (self.watch == 0 and self.hold == 0 and self.fill == JUMP_ARM_FIXED
-                and 256 * total > JUMP_FACTOR_FIXED * self.mag and total > JUMP_FLOOR):
+                and 256 * total > JUMP_FACTOR_FIXED[self.order] * self.mag and total > JUMP_FLOOR):
             self.watch = JUMP_WATCH_FIXED
             self.peak, self.up, self.valid = total, bool(direction), direction is not None
         elif self.watch > 0:
