@@ -507,16 +507,16 @@ Code       M     K
 0          16    28
 1          32    36
 2          64    36
-3          128   28
-4          256   28
+3          128   29
+4          256   29
 =========  ====  ====
 
 The test 256 S > K M' asks for a six-symbol energy above K times the mean
 energy of one symbol, 4.7 times its own mean for K = 28. The mean settles
 within the 1,024 symbols of the fill (to 98%). At 256-QAM the slicer error
 of a turned symbol is bounded by its decision cell, and the burst of a jump
-reaches only 13 to 40 times the mean, so K stays at 28 there. At 16- and
-64-QAM the burst of most jumps reaches 30 to 150 times the mean.
+reaches only 13 to 40 times the mean, so K stays close to the noise there.
+At 16- and 64-QAM the burst of most jumps reaches 30 to 150 times the mean.
 
 The false alarms seen during the choice of these values were all clusters
 of two or three noise peaks of 10 to 12 times the mean within the window,
@@ -527,8 +527,11 @@ K = 28 with a floor of 64 gave one at 16-QAM in ``phase_jump_fa31`` and
 eight at 16- and 64-QAM in the pull-in runs, K = 32 at 64-QAM left two. At
 a high MER the mean is small, and such a cluster of 16-QAM carries about a
 fifth of a squared grid unit, which the floor of 256 (a quarter) removes.
-At 64-QAM the factor of 36 removes the rest. The factors of the cross
-constellations follow their square neighbours and were not measured.
+At 64-QAM the factor of 36 removes the rest. At 256-QAM, K = 28 gave one
+report in ``mer256``, a window of 28.5 times the mean without a decision
+error, which K = 29 removes at the cost of 2 of the 45 jumps that K = 28
+reported on the model. The factors of the cross constellations follow their
+square neighbours and were not measured.
 
 A pd of either sign above twice the mean of \|x\| is taken as a turn. The
 pair must hold two thirds of the window energy, because a jump at a symbol
@@ -563,8 +566,8 @@ jump-study``) and of the bit-exact model (``make model-jump``).
 =======================================  ==============  ==============  ==============
 Measure                                  16-QAM          64-QAM          256-QAM
 =======================================  ==============  ==============  ==============
-Jumps reported, receiver                 39 of 39        20 of 23        44 of 59
-Jumps reported, model                    38 of 39        24 of 26        45 of 65
+Jumps reported, receiver                 39 of 39        20 of 23        41 of 59
+Jumps reported, model                    38 of 39        24 of 26        43 of 65
 Directions given and right, receiver     6 of 6          none given      none given
 Directions given and right, model        6 of 6          none given      none given
 False alarms, receiver                   0 in 638,443    0 in 512,546    0 in 681,087
