@@ -66,7 +66,7 @@ def symbol_lag(decisions, active, symbols):
 
 JUMP_SPAN = 6               # symbols in the energy window
 JUMP_ARM_FIXED = 1024
-JUMP_FACTOR_FIXED = {16: 28, 32: 36, 64: 36, 128: 28, 256: 28}   # threshold on S in M'/256
+JUMP_FACTOR_FIXED = {16: 28, 32: 36, 64: 36, 128: 29, 256: 29}   # threshold on S in M'/256
 JUMP_FLOOR = 256
 JUMP_CELL = 1024            # u of an error of one grid unit
 JUMP_WATCH_FIXED = 6
