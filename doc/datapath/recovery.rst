@@ -574,10 +574,14 @@ False alarms, receiver                   0 in 638,443    0 in 512,546    0 in 68
 False alarms, model                      0 in 647,656    0 in 555,551    0 in 748,665
 =======================================  ==============  ==============  ==============
 
-The model was also run over the pull-in runs (``pullin5``, ``pullin18``,
+The model was also run over the cases of ``make model-long``, none of
+which holds a jump. The pull-in runs (``pullin5``, ``pullin18``,
 ``pullin5_all_*`` and ``pullin18_all_*``) and the FM runs (``fm100k_1mbd``
-and ``fm100k_7mbd``) with ``make model-long``, none of which holds a jump.
-It gave no report in them.
+and ``fm100k_7mbd``) gave no report in 12,258,937 locked symbols, 3,976,862
+of them at 256-QAM and 5,775,040 at 64-QAM. ``mer256`` gave none either.
+The one report of the set came at the start of the 10 us dropout of the
+64-QAM channel of ``dropout``, where the signal vanishes and returns with a
+new carrier phase, a few symbols before the loss of lock is declared.
 
 Pipeline
 ^^^^^^^^
