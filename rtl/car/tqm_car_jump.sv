@@ -28,6 +28,7 @@ module tqm_car_jump
   localparam int unsigned TurnDiffW = JumpTurnW + 1;
   localparam int unsigned PairW = JumpEnergyW + 1;
   localparam int unsigned Ranks = JumpTaps * (JumpTaps - 1) / 2;
+  localparam int unsigned FactorDigits = (JumpFactorW + 2) / 2;
   localparam logic signed [WideW-1:0] NarrowMax = (1 <<< (JumpW - 1)) - 1;
   localparam logic signed [WideW-1:0] NarrowMin = -(1 <<< (JumpW - 1));
   localparam logic signed [WideW-1:0] NarrowRound = 1 <<< (JumpNarrow - 1);
@@ -35,6 +36,7 @@ module tqm_car_jump
   typedef logic [JumpW-1:0] magnitude_t;
   typedef logic [JumpTaps-1:0][JumpEnergyW-1:0] energies_t;
   typedef logic signed [JumpTaps-1:0][JumpW-1:0] turns_t;
+  typedef logic [FactorDigits-1:0][2:0] factor_digits_t;
 
   function automatic logic signed [JumpW-1:0] narrow(input logic signed [DataW-1:0] value);
     logic signed [WideW-1:0] rounded;
@@ -100,6 +102,7 @@ module tqm_car_jump
   // ---------------------------------------------------------------------------
   logic signed [      JumpW-1:0] newest1_q;
   logic                          dir_qam1_q;
+  logic        [JumpFactorW-1:0] factor1_q;
   logic        [      PairW-1:0] pair01_1_q;
   logic        [      PairW-1:0] pair23_1_q;
   logic signed [   MagDiffW-1:0] magdiff1_q;
@@ -113,6 +116,7 @@ module tqm_car_jump
   always_ff @(posedge clk) begin
     newest1_q  <= narrow(pd);
     dir_qam1_q <= jump_dir_qam(qam);
+    factor1_q  <= jump_factor(qam);
     pair01_1_q <= PairW'(state_in.u[0]) + PairW'(state_in.u[1]);
     pair23_1_q <= PairW'(state_in.u[2]) + PairW'(state_in.u[3]);
     magdiff1_q <= magdiff;
@@ -122,17 +126,30 @@ module tqm_car_jump
   // ---------------------------------------------------------------------------
   // Stage 2: means, window ranks, energy sums
   // ---------------------------------------------------------------------------
-  energies_t                     window2;
-  logic        [      Ranks-1:0] above2_q;
-  logic        [   JumpSumW-1:0] quad2_q;
-  logic        [      PairW-1:0] tail2_q;
-  logic        [   JumpMagW-1:0] mag2_q;
-  logic signed [  TurnDiffW-1:0] turndiff2_q;
-  logic signed [      JumpW-1:0] newest2_q;
-  logic        [JumpEnergyW-1:0] energy2_q;
-  logic                          dir_qam2_q;
+  energies_t                        window2;
+  logic           [      Ranks-1:0] above2_q;
+  logic           [   JumpTaps-1:0] small2_q;
+  logic           [   JumpSumW-1:0] quad2_q;
+  logic           [      PairW-1:0] tail2_q;
+  logic           [   JumpMagW-1:0] mag2_q;
+  logic signed    [  TurnDiffW-1:0] turndiff2_q;
+  logic signed    [      JumpW-1:0] newest2_q;
+  logic           [JumpEnergyW-1:0] energy2_q;
+  logic                             dir_qam2_q;
+  factor_digits_t                   factor_digits;
+  factor_digits_t                   factor_digits2_q;
 
   assign window2 = energies_t'({state_q[1].u[JumpTaps-2:0], energy_q});
+
+  tqm_booth #(
+      .Width(JumpFactorW + 1)
+  ) u_factor_digits (
+      .value ({1'b0, factor1_q}),
+      .negate(1'b0),
+      .digits(factor_digits)
+  );
+
+  always_ff @(posedge clk) factor_digits2_q <= factor_digits;
 
   // Entry i ranks above entry j > i unless j holds more energy
   always_ff @(posedge clk) begin
@@ -140,6 +157,7 @@ module tqm_car_jump
       for (int unsigned j = i + 1; j < JumpTaps; j++) begin
         above2_q[rank_index(i, j)] <= window2[i] >= window2[j];
       end
+      small2_q[i] <= window2[i] < JumpEnergyW'(JumpCell);
     end
   end
 
@@ -157,9 +175,18 @@ module tqm_car_jump
   // Stage 3: window energy, limits, the two largest entries
   // ---------------------------------------------------------------------------
   turns_t                                     turns3;
+  energies_t                                  window3;
   logic       [   JumpTaps-1:0][JumpTaps-1:0] beats3;
   logic       [   JumpTaps-1:0]               first3;
   logic       [   JumpTaps-1:0]               second3;
+  logic       [JumpEnergyW-1:0]               top3;
+  logic       [JumpEnergyW-1:0]               next3;
+  logic       [JumpEnergyW-1:0]               top3_q;
+  logic       [JumpEnergyW-1:0]               next3_q;
+  logic                                       cell3_q;
+  logic       [ JumpLimitW-1:0]               limit3_sum;
+  logic       [ JumpLimitW-1:0]               limit3_carry;
+  logic       [ JumpLimitW-1:0]               limit3;
   logic       [   JumpTaps-2:0]               adjacent3_q;
   magnitude_t [   JumpTaps-1:0]               size3_q;
   turns_t                                     turns3_q;
@@ -170,8 +197,31 @@ module tqm_car_jump
   logic       [JumpEnergyW-1:0]               energy3_q;
   logic                                       dir_qam3_q;
 
-  assign turns3 = turns_t'({state_q[2].x[JumpTaps-2:0], newest2_q});
+  assign turns3  = turns_t'({state_q[2].x[JumpTaps-2:0], newest2_q});
+  assign window3 = energies_t'({state_q[2].u[JumpTaps-2:0], energy2_q});
 
+  // Threshold K M' of the constellation
+  tqm_mul_cs #(
+      .XW    (JumpMagW + 1),
+      .Digits(FactorDigits),
+      .Width (JumpLimitW)
+  ) u_limit_mul (
+      .x     ({1'b0, mag2_q}),
+      .digits(factor_digits2_q),
+      .sum   (limit3_sum),
+      .carry (limit3_carry)
+  );
+
+  tqm_add_split #(
+      .Width(JumpLimitW)
+  ) u_limit_add (
+      .a       (limit3_sum),
+      .b       (limit3_carry),
+      .carry_in(1'b0),
+      .sum     (limit3)
+  );
+
+  // Two largest entries, each as a one-hot index and its energy
   always_comb begin
     for (int unsigned i = 0; i < JumpTaps; i++) begin
       beats3[i][i] = 1'b0;
@@ -180,9 +230,13 @@ module tqm_car_jump
         beats3[j][i] = !above2_q[rank_index(i, j)];
       end
     end
+    top3  = '0;
+    next3 = '0;
     for (int unsigned i = 0; i < JumpTaps; i++) begin
       first3[i]  = $countones(beats3[i]) == JumpTaps - 1;
       second3[i] = $countones(beats3[i]) == JumpTaps - 2;
+      top3       = top3 | (first3[i] ? window3[i] : '0);
+      next3      = next3 | (second3[i] ? window3[i] : '0);
     end
   end
 
@@ -191,9 +245,12 @@ module tqm_car_jump
       adjacent3_q[k] <= first3[k] && second3[k+1] || second3[k] && first3[k+1];
     end
     for (int unsigned i = 0; i < JumpTaps; i++) size3_q[i] <= magnitude(turns3[i]);
+    top3_q     <= top3;
+    next3_q    <= next3;
+    cell3_q    <= |(first3 & small2_q);
     turns3_q   <= turns3;
     sum3_q     <= quad2_q + JumpSumW'(tail2_q);
-    limit3_q   <= JumpLimitW'(mag2_q) * JumpFactor;
+    limit3_q   <= limit3;
     turn3_q    <= JumpTurnW'($signed({1'b0, state_q[2].turn}) + (turndiff2_q >>> JumpMagShift));
     mag3_q     <= mag2_q;
     energy3_q  <= energy2_q;
@@ -204,9 +261,17 @@ module tqm_car_jump
   // Stage 4: threshold, turn pair and direction
   // ---------------------------------------------------------------------------
   localparam int unsigned TurnLimitW = JumpTurnW + 2;
+  localparam int unsigned ShareW = JumpSumW + 2;
+
+  typedef logic [ShareW-1:0] share_t;
 
   logic        [   JumpTaps-1:0] large4;
+  logic                          floor4;
   logic                          over4;
+  share_t                        share_sum;
+  share_t                        share_carry;
+  share_t                        share_rest;
+  logic                          share4;
   logic        [  JumpFillW-1:0] fill4;
   logic        [   JumpTaps-2:0] pair4;
   logic        [   JumpTaps-2:0] up4;
@@ -221,8 +286,36 @@ module tqm_car_jump
   logic signed [      JumpW-1:0] newest4_q;
   logic        [JumpEnergyW-1:0] energy4_q;
 
-  assign over4 = sum3_q > JumpSumW'(JumpFloor) && JumpLimitW'({sum3_q, JumpMagShift'(0)}) > limit3_q;
-  assign fill4 = state_q[3].fill == JumpFillW'(JumpArm) ? state_q[3].fill : state_q[3].fill + 1'b1;
+  // The pair must hold two thirds of the window, 3 (w[i0] + w[i1]) > 2 S, so
+  // 3 (w[i0] + w[i1]) - 2 S - 1 must not be negative.
+  tqm_csa #(
+      .Width(ShareW),
+      .Terms(5)
+  ) u_share_csa (
+      .terms({
+        share_t'(top3_q),
+        share_t'(next3_q),
+        share_t'({top3_q, 1'b0}),
+        share_t'({next3_q, 1'b0}),
+        ~share_t'({sum3_q, 1'b0})
+      }),
+      .sum(share_sum),
+      .carry(share_carry)
+  );
+
+  tqm_add_split #(
+      .Width(ShareW)
+  ) u_share_add (
+      .a       (share_sum),
+      .b       (share_carry),
+      .carry_in(1'b0),
+      .sum     (share_rest)
+  );
+
+  assign share4 = !share_rest[ShareW-1];
+  assign floor4 = sum3_q > JumpSumW'(JumpFloor);
+  assign over4  = floor4 && JumpLimitW'({sum3_q, JumpMagShift'(0)}) > limit3_q;
+  assign fill4  = state_q[3].fill == JumpFillW'(JumpArm) ? state_q[3].fill : state_q[3].fill + 1'b1;
 
   always_comb begin
     for (int unsigned i = 0; i < JumpTaps; i++) begin
@@ -238,8 +331,8 @@ module tqm_car_jump
 
   always_ff @(posedge clk) begin
     over4_q   <= over4;
-    pair4_q   <= dir_qam3_q && |pair4;
-    up4_q     <= dir_qam3_q && |up4;
+    pair4_q   <= dir_qam3_q && cell3_q && share4 && |pair4;
+    up4_q     <= dir_qam3_q && cell3_q && share4 && |up4;
     larger4_q <= sum3_q > state_q[3].peak;
     fill4_q   <= fill4;
     sum4_q    <= sum3_q;

@@ -161,10 +161,11 @@ package tqm_rcv_pkg;
   localparam int unsigned JumpMagShift = 8;
   localparam int unsigned JumpMagW = 28;  // M with 8 fraction bits
   localparam int unsigned JumpTurnW = 20;  // A with 8 fraction bits
-  localparam int unsigned JumpLimitW = 32;
-  localparam int unsigned JumpFactor = 28;  // threshold 28 M' / 256
+  localparam int unsigned JumpLimitW = 34;  // K M' up to 36 x 2^27
+  localparam int unsigned JumpFactorW = 6;  // threshold K M' / 256
   localparam int unsigned JumpTurnFactor = 2;  // a turn exceeds 2 A' / 256
-  localparam int unsigned JumpFloor = 64;
+  localparam int unsigned JumpFloor = 256;
+  localparam int unsigned JumpCell = 1024;  // u of an error of one grid unit
   localparam int unsigned JumpArm = 1024;
   localparam int unsigned JumpFillW = 11;
   localparam int unsigned JumpHoldOff = 16;
@@ -186,6 +187,14 @@ package tqm_rcv_pkg;
   } jump_state_t;
 
   localparam int unsigned JumpStateW = $bits(jump_state_t);
+
+  function automatic logic [JumpFactorW-1:0] jump_factor(input qam_e qam);
+    case (qam)
+      QAM16:        return JumpFactorW'(28);
+      QAM32, QAM64: return JumpFactorW'(36);
+      default:      return JumpFactorW'(29);
+    endcase
+  endfunction
 
   // Direction only where a turn of the outer points follows the decision
   function automatic logic jump_dir_qam(input qam_e qam);
