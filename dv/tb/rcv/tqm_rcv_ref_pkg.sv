@@ -199,20 +199,22 @@ package tqm_rcv_ref_pkg;
   // Jump detector reference
   // ---------------------------------------------------------------------------
   typedef struct {
-    longint x[4];
-    longint u[4];
-    longint mag,  peak, up, watch, hold, fill;
+    longint x[6];
+    longint u[6];
+    longint mag, turn, peak, up, valid, watch, hold, fill;
   } jump_model_t;
 
   function automatic jump_model_t jump_unpack(jump_state_t s);
     jump_model_t m;
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < 6; i++) begin
       m.x[i] = longint'($signed(s.x[i]));
       m.u[i] = longint'(s.u[i]);
     end
     m.mag   = longint'(s.mag);
+    m.turn  = longint'(s.turn);
     m.peak  = longint'(s.peak);
     m.up    = longint'(s.up);
+    m.valid = longint'(s.valid);
     m.watch = longint'(s.watch);
     m.hold  = longint'(s.hold);
     m.fill  = longint'(s.fill);
@@ -226,8 +228,10 @@ package tqm_rcv_ref_pkg;
       s.u[i] = JumpEnergyW'(m.u[i]);
     end
     s.mag   = JumpMagW'(m.mag);
+    s.turn  = JumpTurnW'(m.turn);
     s.peak  = JumpSumW'(m.peak);
     s.up    = m.up[0];
+    s.valid = m.valid[0];
     s.watch = JumpWatchW'(m.watch);
     s.hold  = JumpHoldW'(m.hold);
     s.fill  = JumpFillW'(m.fill);
@@ -235,21 +239,38 @@ package tqm_rcv_ref_pkg;
   endfunction
 
   function automatic bit jump_same(jump_model_t a, jump_model_t b);
-    for (int i = 0; i < 4; i++) if (a.x[i] != b.x[i] || a.u[i] != b.u[i]) return 0;
-    return a.mag == b.mag && a.peak == b.peak && a.up == b.up && a.watch == b.watch
-        && a.hold == b.hold && a.fill == b.fill;
+    for (int i = 0; i < 6; i++) if (a.x[i] != b.x[i] || a.u[i] != b.u[i]) return 0;
+    return a.mag == b.mag && a.turn == b.turn && a.peak == b.peak && a.up == b.up
+        && a.valid == b.valid && a.watch == b.watch && a.hold == b.hold && a.fill == b.fill;
+  endfunction
+
+  // Window factor K by constellation code, codes 5 to 7 as 4
+  function automatic longint jump_factor(int qam);
+    case (qam)
+      0:       return 28;
+      1, 2:    return 36;
+      default: return 29;
+    endcase
+  endfunction
+
+  function automatic longint jump_abs(longint v);
+    return v < 0 ? -v : v;
   endfunction
 
   task automatic jump_model(input jump_model_t s, input longint pd, input longint err_i,
-                            input longint err_q, input bit clear, input bit hold,
-                            output jump_model_t n, output bit jump, output bit dir);
-    longint x, a, b, u, sum;
-    bit up, over;
+                            input longint err_q, input int qam, input bit clear, input bit hold,
+                            output jump_model_t n, output bit jump, output bit dir,
+                            output bit dir_valid);
+    longint x, a, b, u, sum, limit;
+    longint w[6], z[6];
+    int first, second, newer, older;
+    bit pair, up, over;
     jump = 0;
-    dir  = 0;
+    dir = 0;
+    dir_valid = 0;
     if (clear) begin
       n = '{default: 0};
-      for (int i = 0; i < 4; i++) begin
+      for (int i = 0; i < 6; i++) begin
         n.x[i] = 0;
         n.u[i] = 0;
       end
@@ -263,33 +284,55 @@ package tqm_rcv_ref_pkg;
     b = rsat(err_q, 2, 12);
     u = (a * a + b * b) >>> 4;
 
-    sum = s.u[0] + s.u[1] + s.u[2];
-    up = s.x[3] + s.x[2] - s.x[0] - x > 0;
-    n.mag = s.mag + asr(s.u[3] * 256 - s.mag, 8);
+    // window of the new and the five newest stored symbols
+    w[0] = u;
+    z[0] = x;
+    for (int i = 1; i < 6; i++) begin
+      w[i] = s.u[i-1];
+      z[i] = s.x[i-1];
+    end
+    sum = 0;
+    for (int i = 0; i < 6; i++) sum += w[i];
+    n.mag = s.mag + asr(s.u[5] * 256 - s.mag, 8);
+    n.turn = s.turn + asr(jump_abs(s.x[5]) * 256 - s.turn, 8);
     n.fill = s.fill + 1 > 1024 ? 1024 : s.fill + 1;
-    over = sum * 256 > 20 * n.mag && sum > 64;
+    over = sum * 256 > jump_factor(qam) * n.mag && sum > 256;
+
+    // turn pair on the two largest energies, lowest index first among equals
+    first = 0;
+    for (int i = 1; i < 6; i++) if (w[i] > w[first]) first = i;
+    second = first == 0 ? 1 : 0;
+    for (int i = 0; i < 6; i++) if (i != first && w[i] > w[second]) second = i;
+    newer = first < second ? first : second;
+    older = first < second ? second : first;
+    limit = 2 * n.turn;
+    pair = older == newer + 1 && w[first] < 1024 && 3 * (w[first] + w[second]) > 2 * sum &&
+        z[older] * z[newer] < 0 && jump_abs(z[older]) * 256 > limit &&
+        jump_abs(z[newer]) * 256 > limit && (qam == 0 || qam == 2);
+    up = pair && z[older] > 0;
 
     if (s.watch == 0 && s.hold == 0 && n.fill == 1024 && over) begin
-      n.watch = 4;
+      n.watch = 6;
       n.peak  = sum;
       n.up    = longint'(up);
+      n.valid = longint'(pair);
     end else if (s.watch > 0) begin
       n.watch = s.watch - 1;
       if (sum > s.peak) begin
-        n.peak = sum;
-        n.up   = longint'(up);
+        n.peak  = sum;
+        n.up    = longint'(up);
+        n.valid = longint'(pair);
       end
     end
     jump = s.watch == 1;
     dir = jump && n.up != 0;
+    dir_valid = jump && n.valid != 0;
     n.hold = jump ? 16 : (s.hold > 0 ? s.hold - 1 : 0);
 
-    for (int i = 3; i > 0; i--) begin
-      n.x[i] = s.x[i-1];
-      n.u[i] = s.u[i-1];
+    for (int i = 0; i < 6; i++) begin
+      n.x[i] = z[i];
+      n.u[i] = w[i];
     end
-    n.x[0] = x;
-    n.u[0] = u;
   endtask
 
   // ---------------------------------------------------------------------------

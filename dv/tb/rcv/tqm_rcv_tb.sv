@@ -80,12 +80,14 @@ module tqm_rcv_tb;
   logic                    jp_in_valid;
   jump_state_t             jp_state_in;
   logic signed [DataW-1:0] jp_pd;
+  qam_e                    jp_qam;
   logic                    jp_clear;
   logic                    jp_hold;
   logic                    jp_out_valid;
   jump_state_t             jp_state_out;
   logic                    jp_jump;
   logic                    jp_dir;
+  logic                    jp_dir_valid;
 
   tqm_car_jump u_jump (
       .clk       (clk),
@@ -94,13 +96,15 @@ module tqm_rcv_tb;
       .err       (jp_err),
       .in_valid  (jp_in_valid),
       .state_in  (jp_state_in),
-      .pd        (jp_pd),
-      .clear     (jp_clear),
-      .hold      (jp_hold),
-      .out_valid (jp_out_valid),
-      .state_out (jp_state_out),
-      .phase_jump(jp_jump),
-      .phase_dir (jp_dir)
+      .pd             (jp_pd),
+      .qam            (jp_qam),
+      .clear          (jp_clear),
+      .hold           (jp_hold),
+      .out_valid      (jp_out_valid),
+      .state_out      (jp_state_out),
+      .phase_jump     (jp_jump),
+      .phase_dir      (jp_dir),
+      .phase_dir_valid(jp_dir_valid)
   );
 
   sweep_model_t sweep_ref[NumCh];
@@ -421,9 +425,10 @@ module tqm_rcv_tb;
 
   // The slicer error leads pd by two cycles, as in the carrier unit.
   task automatic jump_slot(input longint pd, input longint err_i, input longint err_q,
-                           input bit clear, input bit hold, output bit jump, output bit dir);
+                           input int qam, input bit clear, input bit hold, output bit jump,
+                           output bit dir, output bit dir_valid);
     jump_model_t want;
-    bit want_jump, want_dir;
+    bit want_jump, want_dir, want_valid;
     jp_err_valid <= 1'b1;
     jp_err.i <= DataW'(err_i);
     jp_err.q <= DataW'(err_q);
@@ -434,23 +439,27 @@ module tqm_rcv_tb;
     jp_in_valid <= 1'b1;
     jp_state_in <= jump_ctx;
     jp_pd <= DataW'(pd);
+    jp_qam <= qam_e'(qam);
     jp_clear <= clear;
     jp_hold <= hold;
     @(posedge clk);
     jp_in_valid <= 1'b0;
     repeat (LJump) @(posedge clk);
     #0;
-    jump_model(jump_unpack(jump_ctx), pd, err_i, err_q, clear, hold, want, want_jump, want_dir);
+    jump_model(jump_unpack(jump_ctx), pd, err_i, err_q, qam, clear, hold, want, want_jump,
+               want_dir, want_valid);
     if (!jp_out_valid || !jump_same(
             jump_unpack(jp_state_out), want
-        ) || jp_jump != want_jump || jp_dir != want_dir) begin
+        ) || jp_jump != want_jump || jp_dir != want_dir || jp_dir_valid != want_valid) begin
       errors++;
       if (errors < 10)
-        $error("jump: jump %0d/%0d dir %0d/%0d", jp_jump, want_jump, jp_dir, want_dir);
+        $error("jump: jump %0d/%0d dir %0d/%0d valid %0d/%0d", jp_jump, want_jump, jp_dir,
+               want_dir, jp_dir_valid, want_valid);
     end
     jump_ctx = jp_state_out;
     jump = jp_jump;
     dir = jp_dir;
+    dir_valid = jp_dir_valid;
   endtask
 
   function automatic longint random_word();
@@ -464,57 +473,82 @@ module tqm_rcv_tb;
   endfunction
 
   task automatic jump_test();
-    bit jump, dir;
-    int found, dirs, at, centre;
+    bit jump, dir, valid;
+    int found, dirs, given, at, centre;
     real amp, sign;
 
     $display("jump: random words");
     for (int k = 0; k < 6000; k++)
-      jump_slot(random_word(), random_word(), random_word(), $urandom_range(0, 2999) == 0,
-                $urandom_range(0, 15) == 0, jump, dir);
+      jump_slot(random_word(), random_word(), random_word(), $urandom_range(0, 7),
+                $urandom_range(0, 2999) == 0, $urandom_range(0, 15) == 0, jump, dir, valid);
 
-    // Error burst of a +90 degree jump centred on symbol 1500 of every 2000,
-    // then of a -90 degree jump, with the phase-error doublet around it.
+    // Three symbols of large error of random sign at symbol 1500 of every 2000,
+    // at 256-QAM, where no direction is given
     foreach (amp_list[index]) begin
       amp = amp_list[index];
       $display("jump: bursts of %0.0f sigma in noise", amp);
-      jump_slot(0, 0, 0, 1'b1, 1'b0, jump, dir);
+      jump_slot(0, 0, 0, 4, 1'b1, 1'b0, jump, dir, valid);
       found = 0;
-      dirs  = 0;
+      given = 0;
       for (int k = 0; k < 8000; k++) begin
         longint pd = noise(40.0);
         longint err_i = noise(100.0);
         longint err_q = noise(100.0);
         centre = k % 2000 - 1500;
-        sign   = (k / 2000) % 2 == 0 ? 1.0 : -1.0;
         if (centre >= -1 && centre <= 1) begin
           err_i += longint'(($urandom_range(0, 1) == 0 ? 100.0 : -100.0) * amp);
           err_q += longint'(($urandom_range(0, 1) == 0 ? 100.0 : -100.0) * amp);
         end
-        if (centre == -2 || centre == -1) pd += longint'(sign * 400.0);
-        if (centre == 1 || centre == 2) pd -= longint'(sign * 400.0);
-        jump_slot(pd, err_i, err_q, 1'b0, 1'b0, jump, dir);
+        jump_slot(pd, err_i, err_q, 4, 1'b0, 1'b0, jump, dir, valid);
         if (jump) begin
           found++;
+          given += valid;
           at = centre;
-          if (dir == (sign > 0.0)) dirs++;
           if (at < 1 || at > 10) begin
             errors++;
             $error("jump: detection at symbol %0d from the burst", at);
           end
         end
       end
-      if (found != 4 || dirs != 4) begin
+      if (found != 4 || given != 0) begin
         errors++;
-        $error("jump: %0d detections with %0d correct directions, expected 4", found, dirs);
+        $error("jump: %0d detections, %0d with a direction, expected 4 and 0", found, given);
       end
     end
 
+    // A turn pair at 16-QAM: the older symbol turned forward and the newer one
+    // backward for +90 degrees, each error within its decision cell
+    $display("jump: turn pairs at 16-QAM");
+    jump_slot(0, 0, 0, 0, 1'b1, 1'b0, jump, dir, valid);
+    found = 0;
+    dirs  = 0;
+    for (int k = 0; k < 8000; k++) begin
+      longint pd = noise(10.0);
+      longint err_i = noise(40.0);
+      longint err_q = noise(40.0);
+      centre = k % 2000 - 1500;
+      sign   = (k / 2000) % 2 == 0 ? 1.0 : -1.0;
+      if (centre == 0 || centre == 1) begin
+        err_i += 280;
+        err_q -= 280;
+        pd += longint'((centre == 0 ? 400.0 : -400.0) * sign);
+      end
+      jump_slot(pd, err_i, err_q, 0, 1'b0, 1'b0, jump, dir, valid);
+      if (jump) begin
+        found++;
+        if (valid && dir == (sign > 0.0)) dirs++;
+      end
+    end
+    if (found != 4 || dirs != 4) begin
+      errors++;
+      $error("jump: %0d detections with %0d right directions, expected 4", found, dirs);
+    end
+
     $display("jump: noise only");
-    jump_slot(0, 0, 0, 1'b1, 1'b0, jump, dir);
+    jump_slot(0, 0, 0, 2, 1'b1, 1'b0, jump, dir, valid);
     found = 0;
     for (int k = 0; k < 20000; k++) begin
-      jump_slot(noise(40.0), noise(100.0), noise(100.0), 1'b0, 1'b0, jump, dir);
+      jump_slot(noise(40.0), noise(100.0), noise(100.0), 2, 1'b0, 1'b0, jump, dir, valid);
       if (jump) found++;
     end
     if (found != 0) begin
@@ -536,6 +570,7 @@ module tqm_rcv_tb;
     jp_err_valid = 1'b0;
     jp_err = '0;
     jp_in_valid = 1'b0;
+    jp_qam = qam_e'(0);
     fd_clear = 1'b0;
     fd_hold = 1'b0;
     jp_clear = 1'b0;

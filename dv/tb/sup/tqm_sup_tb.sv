@@ -112,6 +112,7 @@ module tqm_sup_tb;
     int          tap_energy;
     bit          phase_jump;
     bit          phase_dir;
+    bit          phase_valid;
     bit          band_ok;       // check of this symbol, used by the next one
     int          band_hi;
     int          band_lo;
@@ -415,6 +416,7 @@ module tqm_sup_tb;
 
     r.phase_jump = $urandom_range(0, 199) == 0;
     r.phase_dir  = r.phase_jump && $urandom_range(0, 1);
+    r.phase_valid = r.phase_jump && $urandom_range(0, 1);
     r.coef_sat   = $urandom_range(0, 99) == 0;
     if (!(r.state inside {SUP_TRACK, SUP_WARM})) band_draw(r, 1'($urandom_range(0, 1)));
     r.tim_freq = $urandom;
@@ -537,9 +539,9 @@ module tqm_sup_tb;
       $error("ch %0d: status %s, expected %s", r.ch, csr.st_state.name(), r.next.name());
     end
     if ({csr.ev_lock, csr.ev_lock_loss, csr.ev_warm, csr.ev_cold, csr.ev_diverge,
-         csr.ev_impulse, csr.ev_phase_jump, csr.ev_phase_dir} !==
+         csr.ev_impulse, csr.ev_phase_jump, csr.ev_phase_dir, csr.ev_phase_valid} !==
         {r.ev_lock, r.ev_lock_loss, r.ev_warm, r.ev_cold, r.ev_diverge, r.ev_impulse,
-         r.phase_jump, r.phase_dir}) begin
+         r.phase_jump, r.phase_dir, r.phase_valid}) begin
       errors++;
       $error(
           "ch %0d %s to %s: events lock %b loss %b warm %b cold %b diverge %b impulse %b jump %b, expected %b %b %b %b %b %b %b",
@@ -618,7 +620,8 @@ module tqm_sup_tb;
       end else if ({csr.st_ch, csr.st_state, csr.st_saved_valid, csr.st_mer, csr.st_car_freq,
                     csr.st_tim_freq, csr.st_power, csr.st_coef_sat, csr.ev_lock,
                     csr.ev_lock_loss, csr.ev_warm, csr.ev_cold, csr.ev_diverge,
-                    csr.ev_impulse, csr.ev_phase_jump, csr.ev_phase_dir} !== '0) begin
+                    csr.ev_impulse, csr.ev_phase_jump, csr.ev_phase_dir,
+                    csr.ev_phase_valid} !== '0) begin
         errors++;
         $error("status or event not 0 without a slot at cycle %0d", cyc);
       end
@@ -704,6 +707,7 @@ module tqm_sup_tb;
       met.sweep_expired <= r.expired;
       met.phase_jump    <= r.phase_jump;
       met.phase_dir     <= r.phase_dir;
+      met.phase_dir_valid <= r.phase_valid;
       met.car_freq      <= r.car_freq;
       met.tim_freq      <= r.tim_freq;
       met.power         <= r.power;
