@@ -265,6 +265,7 @@ module tqm_car_tb;
     logic        sweep_expired;
     logic        phase_jump;
     logic        phase_dir;
+    logic        phase_dir_valid;
     car_ctx_t    wr;
   } rec_t;
 
@@ -325,7 +326,7 @@ module tqm_car_tb;
     fd_model_t fd_next;
     jump_model_t jump_next;
     longint fd_err;
-    bit fd_lock, phase_jump, phase_dir, advanced, expired;
+    bit fd_lock, phase_jump, phase_dir, phase_dir_valid, advanced, expired;
     bit hold, third, aid;
     cfg_car_gain_t gain;
     int mode, qam, width, top, sym, kp_shift, ki_shift;
@@ -456,6 +457,7 @@ module tqm_car_tb;
     r.fd_lock = ctx.fd.count == FdCountW'(FdLockRun);
     r.phase_jump = ctx.jump_seen;
     r.phase_dir = ctx.jump_dir;
+    r.phase_dir_valid = ctx.jump_valid;
 
     // sweep on the sequencer state of the slot
     begin
@@ -497,8 +499,8 @@ module tqm_car_tb;
     fd_model(fd_unpack(ctx.fd), yi, yq, qam, r.desc.init || mode != 1, r.freeze, fd_next, fd_err,
              fd_lock);
     jump_model(jump_unpack(ctx.jump), pd, longint'($signed(r.e.i)), longint'($signed(r.e.q)),
-               r.desc.init || mode != 2 || r.desc.mode.state != SUP_LOCKED, r.freeze, jump_next,
-               phase_jump, phase_dir);
+               qam, r.desc.init || mode != 2 || r.desc.mode.state != SUP_LOCKED, r.freeze,
+               jump_next, phase_jump, phase_dir, phase_dir_valid);
 
     // loop terms of the slot's state, with the detector state read
     third = r.desc.mode.state inside {SUP_LOCKED, SUP_WARM};
@@ -565,6 +567,7 @@ module tqm_car_tb;
     r.wr.jump = jump_pack(jump_next);
     r.wr.jump_seen = phase_jump;
     r.wr.jump_dir = phase_dir;
+    r.wr.jump_valid = phase_dir_valid;
     model_ctx[ch] = r.wr;
     mix_freq[ch] = mixer;
 
@@ -691,14 +694,17 @@ module tqm_car_tb;
       fail("met.car_freq", n, met.car_freq, rec[n%Ring].car_freq);
     if (live(
             n
-        ) && {met.fd_lock, met.sweep_expired, met.phase_jump, met.phase_dir} !==
-            {rec[n%Ring].fd_lock, rec[n%Ring].sweep_expired, rec[n%Ring].phase_jump,
-             rec[n%Ring].phase_dir})
-      fail("met flags", n, {met.fd_lock, met.sweep_expired, met.phase_jump, met.phase_dir}, {
+        ) && {met.fd_lock, met.sweep_expired, met.phase_jump, met.phase_dir,
+              met.phase_dir_valid} !== {rec[n%Ring].fd_lock, rec[n%Ring].sweep_expired,
+                                        rec[n%Ring].phase_jump, rec[n%Ring].phase_dir,
+                                        rec[n%Ring].phase_dir_valid})
+      fail("met flags", n, {
+           met.fd_lock, met.sweep_expired, met.phase_jump, met.phase_dir, met.phase_dir_valid}, {
            rec[n%Ring].fd_lock,
            rec[n%Ring].sweep_expired,
            rec[n%Ring].phase_jump,
-           rec[n%Ring].phase_dir
+           rec[n%Ring].phase_dir,
+           rec[n%Ring].phase_dir_valid
            });
     if (live(n) && n >= RandomSlots) begin
       int ch = n % NumCh;
