@@ -867,9 +867,9 @@ fm_ci           the 1 MBd channel with FM never locks, so its MER pair has
                 no beats
 echo_sweep_ci   the 256-QAM channels at +5 % and -5 % never lock. The 64-QAM
                 channels lock after 19,592 and 30,885 symbols
-phase_jump_ci   2 of the 8 jumps at 256-QAM are reported, 1 with the right
-                direction. At 16-QAM all 8 are reported, 6 with the right
-                direction. No false alarm
+phase_jump_ci   4 of the 8 jumps at 256-QAM are reported (1 and 3 on the two
+                channels), none with a direction. At 16-QAM all 8 are
+                reported, 1 with a direction, which is right. No false alarm
 level_step_ci   the two channels stepped once locked leave LOCKED at beat
                 19,033, when the freeze of the step reaches its longest
                 length (1,024 symbols), and stay in WARM to the end
@@ -1159,9 +1159,10 @@ Option                     Check on every channel of the run
                            of each burst of 20 dB or more to its end, and on at
                            least one beat near it
 ``--phase-jumps W``        a PHASE_JUMP beat at most W symbols after each listed
-                           jump, with the direction of STATE bit 8 read right
-                           after the beat, and every other PHASE_JUMP beat
-                           counted as a false alarm
+                           jump, no wrong direction among the beats whose
+                           STATE bit 9 (DIR_VALID), read right after the beat,
+                           is set, and no other PHASE_JUMP beat (a false
+                           alarm)
 ``--count NAME:MIN:MAX``   the counter NAME (WARM, COLD, DIVERGE, PHASE_JUMP,
                            IMPULSE, LOCKS, LOCK_LOSS) from MIN to MAX, either
                            of which may be left empty
@@ -1230,15 +1231,16 @@ impulse_ci         ci     ``impulse_ci``, bursts of 1 and 5 us at 20 dB,
                           channel stays LOCKED, ERASURE over the bursts
 impulse            long   ``impulse``, the same with a 10 dB burst as well
 phase_jump_ci      known  ``phase_jump_ci``, +90 and -90 degrees at 16- and
-                          256-QAM, each reported with its direction
+                          256-QAM, each reported, every direction given
+                          right
 phase_jump_p90,    long   nine jumps of one sign on each channel
 phase_jump_m90
 phase_jump_fa      long   ``phase_jump_fa``, 200,000 symbols with residual FM
-                          and no jump, false alarms printed
-jump_frac_ci       known  ``phase_jump_frac_ci``, +90 and -90 degrees at
+                          and no jump, no report
+jump_frac_ci       ci     ``phase_jump_frac_ci``, +90 and -90 degrees at
                           random fractions of a symbol at 16-, 64- and
-                          256-QAM and 31.4 dB, each reported with its
-                          direction
+                          256-QAM and 31.4 dB, each reported, every
+                          direction given right
 phase_jump_frac    long   ``phase_jump_frac``, nine jumps of alternating sign
                           on each channel
 phase_jump_fa31    long   ``phase_jump_fa31``, the false-alarm run at 16-,

@@ -45,7 +45,7 @@ The table lists what the RTL contains.
 | 16-tap T/2 FFE and 24-tap DFE on 24 shared complex MAC lanes, CMA then LMS with a fine step near lock, saturating coefficients, live and saved rows, tap energy | built |
 | Carrier loop with the fourth-power frequency detector, decision-directed phase tracking, third-order tracking in LOCKED and WARM, 24-bit DCO that coasts on a smoothed slope during a freeze, frequency offload into the coarse mixer, saved and restored frequency | built |
 | Sweep of the coarse frequency over +-16% in 4% steps, with skip bits and dwell expiry through COLD | built |
-| Phase-jump detector on a burst of slicer-error energy in LOCKED, with the direction from the phase-error doublet | built, misses part of the 256-QAM jumps and its direction is unreliable (see Known Issues) |
+| Phase-jump detector on a six-symbol window of slicer-error energy in LOCKED, with the direction from a pair of opposite turns and its valid bit in STATE bit 9 | built, misses part of the jumps at 64 and 256-QAM and gives few directions (see Known Issues) |
 | Slicer for 16, 32 cross, 64, 128 cross and 256-QAM, 10-bit soft output, MER over 1,024 symbols in dB | built |
 | Sequencer OFF, ACQUIRE, TRACK, LOCKED, WARM, COLD with the freeze overlay, divergence detection, band-edge check against the fine frequency | built |
 | Output queues with drop counting and the DROP flag, LOCKED, ERASURE, PHASE_JUMP and FIRST flags | built |
@@ -122,7 +122,7 @@ at revision 2ed81ec and was not rerun on them since.
 | Relock through COLD after a loss with no save | within the lock bound from the loss | 4,097 symbols on both channels | `make test` (`cold_early_ci`) |
 | Warm reacquisition at +12% with the sweep on | within 20,000 symbols | 64-QAM after 2,432 (7 MBd) and 1,983 (1 MBd) symbols; 256-QAM falls from WARM to COLD and never relocks | `make test-top-long` (`warm12`) |
 | Sweep out of a quarter-turn false lock at +18% | within 400,000 symbols | LOCKED after 81,569 and 79,329 symbols, after 7 COLD visits each | `make test-top-long` (`false_lock`) |
-| 90-degree phase jump, 16 and 256-QAM | reported (with its direction, in the specification) | CI case: 10 of 16 jumps reported, 7 with the right direction (8 of 8 at 16-QAM, 2 of 8 at 256-QAM). Long cases (0e8ee3e and 2ed81ec): 16-QAM 18 of 18 (12 right), 256-QAM 21 of 36 (11 right). Jumps at random fractions of a symbol (`jump_frac_ci`): 16-QAM 4 of 4 reported (2 right), 64-QAM 8 of 8 (6 right), 256-QAM 1 of 4 (wrong direction). No false alarm in 376,458 locked symbols of `phase_jump_fa` | `make test` (`phase_jump_ci`, `jump_frac_ci`, group known), `make test-top-long` |
+| 90-degree phase jump, 16, 64 and 256-QAM | every jump reported (with its direction, in the specification) | CI cases on the design of this revision, every beat equal to the model: `phase_jump_ci` 12 of 16 reported (16-QAM 8 of 8, 256-QAM 4 of 8), `jump_frac_ci` (random fractions of a symbol) 16 of 16 at 16, 64 and 256-QAM, directions given for 3 jumps at 16-QAM, all right, no false alarm. Model over the jump cases on symbol instants and at random fractions: 16-QAM 38 of 39, 64-QAM 24 of 26, 256-QAM 43 of 65 reported, directions given for 6, all right, no false alarm in 1,951,872 locked symbols of these cases with `phase_jump_fa` and `phase_jump_fa31`, nor in 12,258,937 of the pull-in and FM runs. The long cases were not run on the design | `make test` (`phase_jump_ci` in group known, `jump_frac_ci`), `make model-jump`, `make model-long` |
 | Quarter-turn false lock, 16-QAM at +-14% and +-15% with the sweep at 0 | never LOCKED on the alias | never LOCKED, COLD counted on all four channels; true locks of the same case at +2% and +-10% pass the check | `make test` (`band_edge_ci`, `band_pass_ci`) |
 | Output beats against the bit-exact model | every beat of every channel | every beat of the 31 top-level CI tests and of the 13 known tests matches | `make test` |
 | Setup slack at 2083 ps, ASAP7 slow corner | no negative slack | +64.4 ps worst, no failing endpoint, 457,444 cells, 96,362 registers, 94,352 um^2 | `make synth` |
@@ -205,20 +205,22 @@ in CI and record their verdict without failing it.
   through COLD. In `dropout` the 5.36 MBd channel at +12% first locks after
   39,937 symbols, beyond its bound of 16,384, and in `phase_jump_fa` the
   256-QAM 7 MBd channel first locks after 21,505.
-- The phase-jump detector reports every 16-QAM jump of `phase_jump_ci` but
-  only 2 of 8 at 256-QAM, and its direction is right for 7 of 10 reports. A
-  six-symbol window rule with a turn statistic for the direction was studied
-  in the floating-point receiver (`--jump-rule window`,
-  `dv/stim/tqm_jump_study.py`) over jumps on symbol instants and at random
-  fractions of a symbol: it reports 46 of 59 jumps at 256-QAM against 31 for
-  the built rule, with one false alarm each at 64 and 256-QAM, and its
-  direction stays near chance at 256-QAM, so it was not built.
-  `jump_frac_ci` (jumps at random fractions) stays in group known. The
-  unexplained reports in `pullin18` and `fm100k_7mbd` were traced on the
-  model to single noise peaks of 11 to 15 times the mean error energy, with
-  no turn of the decisions, so they are false alarms, not cycle slips. In
-  the `pullin5_all_*` and `pullin18_all_*` runs the detector reported 13
-  events on 11 of 37 locked channels over 5.5 million symbols without a jump.
+- The phase-jump detector does not report every jump. On the model it
+  reports 38 of 39 jumps at 16-QAM, 24 of 26 at 64-QAM and 43 of 65 at
+  256-QAM over the jump cases on symbol instants and at random fractions of
+  a symbol (`make model-jump`). A jump near the middle between two symbol
+  instants turns both neighbours by a few degrees only, and at 256-QAM the
+  slicer error of a turned symbol is bounded by its decision cell, so these
+  bursts stay within the noise of a six-symbol window. The threshold sits
+  just above the largest noise windows of the clean runs (29 times the mean
+  error energy at 256-QAM), and every lower setting tried gave false alarms.
+  A direction is given only where two adjacent symbols carry opposite turns
+  inside their decision cells: 6 of the 39 jumps at 16-QAM and none at 64
+  and 256-QAM, all 6 right. `phase_jump_ci` stays in group known, with 4 of
+  its 8 jumps at 256-QAM reported on the design. The model gave no report
+  without a jump in 12.3 million locked symbols of the pull-in and FM runs,
+  and one at the start of the 10 us dropout of the 64-QAM channel of
+  `dropout` (`make model-long`).
 - A +10 dB level step while LOCKED takes two channels out of lock right
   after the freeze of the step reaches its longest length
   (`level_step_ci`), and 6% square hum takes 256-QAM out of lock at 1 and
