@@ -519,12 +519,13 @@ reaches only 13 to 40 times the mean, so K stays close to the noise there.
 At 16- and 64-QAM the burst of most jumps reaches 30 to 150 times the mean.
 
 The false alarms seen during the choice of these values were all clusters
-of two or three noise peaks of 10 to 12 times the mean within the window,
-with no turn of the decisions before and after the report. A factor of 26
+of noise peaks of 5 to 12 times the mean within the window, with no decision
+error and no turn of the decisions before and after the report. A factor of 26
 gave one at 64-QAM in ``phase_jump_fa31`` and one at 256-QAM in
 ``phase_jump_frac`` in the floating-point receiver. On the bit-exact model,
 K = 28 with a floor of 64 gave one at 16-QAM in ``phase_jump_fa31`` and
-eight at 16- and 64-QAM in the pull-in runs, K = 32 at 64-QAM left two. At
+eight at 16- and 64-QAM in the pull-in runs, and K = 32 at 64-QAM left two
+of them. At
 a high MER the mean is small, and such a cluster of 16-QAM carries about a
 fifth of a squared grid unit, which the floor of 256 (a quarter) removes.
 At 64-QAM the factor of 36 removes the rest. At 256-QAM, K = 28 gave one
