@@ -186,12 +186,12 @@ module tqm_car_jump
   logic                                       cell3_q;
   logic       [ JumpLimitW-1:0]               limit3_sum;
   logic       [ JumpLimitW-1:0]               limit3_carry;
-  logic       [ JumpLimitW-1:0]               limit3;
   logic       [   JumpTaps-2:0]               adjacent3_q;
   magnitude_t [   JumpTaps-1:0]               size3_q;
   turns_t                                     turns3_q;
   logic       [   JumpSumW-1:0]               sum3_q;
-  logic       [ JumpLimitW-1:0]               limit3_q;
+  logic       [ JumpLimitW-1:0]               limit3_sum_q;
+  logic       [ JumpLimitW-1:0]               limit3_carry_q;
   logic       [  JumpTurnW-1:0]               turn3_q;
   logic       [   JumpMagW-1:0]               mag3_q;
   logic       [JumpEnergyW-1:0]               energy3_q;
@@ -200,7 +200,7 @@ module tqm_car_jump
   assign turns3  = turns_t'({state_q[2].x[JumpTaps-2:0], newest2_q});
   assign window3 = energies_t'({state_q[2].u[JumpTaps-2:0], energy2_q});
 
-  // Threshold K M' of the constellation
+  // Threshold K M' of the constellation, kept in carry-save form
   tqm_mul_cs #(
       .XW    (JumpMagW + 1),
       .Digits(FactorDigits),
@@ -210,15 +210,6 @@ module tqm_car_jump
       .digits(factor_digits2_q),
       .sum   (limit3_sum),
       .carry (limit3_carry)
-  );
-
-  tqm_add_split #(
-      .Width(JumpLimitW)
-  ) u_limit_add (
-      .a       (limit3_sum),
-      .b       (limit3_carry),
-      .carry_in(1'b0),
-      .sum     (limit3)
   );
 
   // Two largest entries, each as a one-hot index and its energy
@@ -245,16 +236,17 @@ module tqm_car_jump
       adjacent3_q[k] <= first3[k] && second3[k+1] || second3[k] && first3[k+1];
     end
     for (int unsigned i = 0; i < JumpTaps; i++) size3_q[i] <= magnitude(turns3[i]);
-    top3_q     <= top3;
-    next3_q    <= next3;
-    cell3_q    <= |(first3 & small2_q);
-    turns3_q   <= turns3;
-    sum3_q     <= quad2_q + JumpSumW'(tail2_q);
-    limit3_q   <= limit3;
-    turn3_q    <= JumpTurnW'($signed({1'b0, state_q[2].turn}) + (turndiff2_q >>> JumpMagShift));
-    mag3_q     <= mag2_q;
-    energy3_q  <= energy2_q;
-    dir_qam3_q <= dir_qam2_q;
+    top3_q         <= top3;
+    next3_q        <= next3;
+    cell3_q        <= |(first3 & small2_q);
+    turns3_q       <= turns3;
+    sum3_q         <= quad2_q + JumpSumW'(tail2_q);
+    limit3_sum_q   <= limit3_sum;
+    limit3_carry_q <= limit3_carry;
+    turn3_q        <= JumpTurnW'($signed({1'b0, state_q[2].turn}) + (turndiff2_q >>> JumpMagShift));
+    mag3_q         <= mag2_q;
+    energy3_q      <= energy2_q;
+    dir_qam3_q     <= dir_qam2_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -264,10 +256,14 @@ module tqm_car_jump
   localparam int unsigned ShareW = JumpSumW + 2;
 
   typedef logic [ShareW-1:0] share_t;
+  typedef logic [JumpLimitW-1:0] limit_t;
 
   logic        [   JumpTaps-1:0] large4;
   logic                          floor4;
   logic                          over4;
+  limit_t                        over_sum;
+  limit_t                        over_carry;
+  limit_t                        over_rest;
   share_t                        share_sum;
   share_t                        share_carry;
   share_t                        share_rest;
@@ -313,8 +309,28 @@ module tqm_car_jump
   );
 
   assign share4 = !share_rest[ShareW-1];
+  // 256 S > K M' when 256 S - K M' - 1 is not negative, which the signed
+  // word holds exactly because K M' stays below 2^33.
+  tqm_csa #(
+      .Width(JumpLimitW),
+      .Terms(3)
+  ) u_over_csa (
+      .terms({limit_t'({sum3_q, JumpMagShift'(0)}), ~limit3_sum_q, ~limit3_carry_q}),
+      .sum  (over_sum),
+      .carry(over_carry)
+  );
+
+  tqm_add_split #(
+      .Width(JumpLimitW)
+  ) u_over_add (
+      .a       (over_sum),
+      .b       (over_carry),
+      .carry_in(1'b1),
+      .sum     (over_rest)
+  );
+
   assign floor4 = sum3_q > JumpSumW'(JumpFloor);
-  assign over4  = floor4 && JumpLimitW'({sum3_q, JumpMagShift'(0)}) > limit3_q;
+  assign over4  = floor4 && !over_rest[JumpLimitW-1];
   assign fill4  = state_q[3].fill == JumpFillW'(JumpArm) ? state_q[3].fill : state_q[3].fill + 1'b1;
 
   always_comb begin
