@@ -923,6 +923,13 @@ the sweep on for the pull-in and echo cases and off for ``pullin_cross``. The mo
 beat on every CI test, and these cases run for hours on the design, so their
 figures in the README come from the model and are marked so.
 
+``make model-jump`` runs the phase-jump cases on the model and prints, for
+each channel, the jumps reported within 64 symbols, the directions given and
+right, and every other report with the quarter turn of the decisions before
+and after it. ``make jump-study`` replays the phase-jump rule of the
+Datapath Specification on traces of the floating-point receiver over the
+same cases.
+
 4.6 Echo Channels
 -----------------
 

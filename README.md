@@ -89,6 +89,7 @@ The targets below stay outside CI because of their run time.
 | `make gate`, `make xreset-gate` | `smoke16` on the synthesized netlist against the model, and the reset-from-X test on the netlist |
 | `make test-top-long` | the long MER, SER, echo, pull-in and recovery cases on the design |
 | `make model-long` | the long recovery and pull-in cases on the bit-exact model alone |
+| `make model-jump`, `make jump-study` | the phase-jump cases on the bit-exact model, and the phase-jump rule on traces of the floating-point receiver |
 
 The tools behind each step are listed in `tools/README.rst`.
 
