@@ -867,9 +867,9 @@ fm_ci             the 1 MBd channel with FM never locks, so its MER pair has
                   no beats
 echo_sweep_ci     the 256-QAM channels at +5 % and -5 % never lock. The 64-QAM
                   channels lock after 19,592 and 30,885 symbols
-phase_jump_ci     2 of the 8 jumps at 256-QAM are reported, 1 with the right
-                  direction. At 16-QAM all 8 are reported, 6 with the right
-                  direction. No false alarm
+phase_jump_ci     4 of the 8 jumps at 256-QAM are reported (1 and 3 on the two
+                  channels), none with a direction. At 16-QAM all 8 are
+                  reported, 1 with a direction, which is right. No false alarm
 level_step_ci     the two channels stepped once locked leave LOCKED at beat
                   19,030, when the freeze of the step reaches its longest
                   length (1,024 symbols), and relock through COLD. The 1 MBd
@@ -942,6 +942,12 @@ interpolant pair carried a burst part at or above the long power average.
 It then runs ``burst_coast7_40`` and ``burst_coast7``, eleven 256-QAM
 channels at 7 MBd with a 40 or 100 us burst at 20 dB once locked, and the
 long ``impulse`` case, and prints the ERASURE runs of every channel.
+``make model-jump`` runs the phase-jump cases on the model and prints, for
+each channel, the jumps reported within 64 symbols, the directions given and
+right, and every other report with the quarter turn of the decisions before
+and after it. ``make jump-study`` replays the phase-jump rule of the
+Datapath Specification on traces of the floating-point receiver over the
+same cases.
 
 4.6 Echo Channels
 -----------------
@@ -1188,9 +1194,10 @@ Option                     Check on every channel of the run
                            measure state of the model as it found it (see
                            below)
 ``--phase-jumps W``        a PHASE_JUMP beat at most W symbols after each listed
-                           jump, with the direction of STATE bit 8 read right
-                           after the beat, and every other PHASE_JUMP beat
-                           counted as a false alarm
+                           jump, no wrong direction among the beats whose
+                           STATE bit 9 (DIR_VALID), read right after the beat,
+                           is set, and no other PHASE_JUMP beat (a false
+                           alarm)
 ``--count NAME:MIN:MAX``   the counter NAME (WARM, COLD, DIVERGE, PHASE_JUMP,
                            IMPULSE, LOCKS, LOCK_LOSS) from MIN to MAX, either
                            of which may be left empty
@@ -1285,15 +1292,16 @@ burst_long_ci      ci     ``burst_long``, 20 dB bursts of 200 us at 7 MBd
                           freeze, WARM counted and LOCKED again within 20,000
                           symbols of the loss
 phase_jump_ci      known  ``phase_jump_ci``, +90 and -90 degrees at 16- and
-                          256-QAM, each reported with its direction
+                          256-QAM, each reported, every direction given
+                          right
 phase_jump_p90,    long   nine jumps of one sign on each channel
 phase_jump_m90
 phase_jump_fa      long   ``phase_jump_fa``, 200,000 symbols with residual FM
-                          and no jump, false alarms printed
-jump_frac_ci       known  ``phase_jump_frac_ci``, +90 and -90 degrees at
+                          and no jump, no report
+jump_frac_ci       ci     ``phase_jump_frac_ci``, +90 and -90 degrees at
                           random fractions of a symbol at 16-, 64- and
-                          256-QAM and 31.4 dB, each reported with its
-                          direction
+                          256-QAM and 31.4 dB, each reported, every
+                          direction given right
 phase_jump_frac    long   ``phase_jump_frac``, nine jumps of alternating sign
                           on each channel
 phase_jump_fa31    long   ``phase_jump_fa31``, the false-alarm run at 16-,

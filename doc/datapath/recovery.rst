@@ -394,13 +394,27 @@ phase error pd of the carrier chapter while the channel is LOCKED. A
 90-degree jump of the carrier leaves the decisions turned by a quarter and
 the smoothed error at rest, because the constellation is symmetric under
 that turn. Only the symbols whose matched-filter and FFE span contains the
-jump carry it. A symbol with a part F of its filtered energy after a
-+90-degree jump is turned by atan(F / (1 - F)), which gives a burst of large
-slicer errors over two to five symbols. The raw error of the burst is
-positive while F < 1/2 and negative once the decision has flipped, and the
-order is reversed for a -90-degree jump. The detector finds the burst in the
-error energy of three symbols against its running mean and takes the
-direction from the sign of a four-symbol doublet of pd around the burst.
+jump carry it. Each of them holds its own symbol turned part way plus cross
+terms of its neighbours, so their slicer errors rise together over four to
+eight symbols. The detector finds that burst as the error energy of a
+six-symbol window against the running mean of the energy that has left the
+window.
+
+A symbol with a part F of its filtered energy after a +90-degree jump is
+turned by θ = atan(F / (1 - F)). The same sample is the symbol of the new
+frame turned back by 90 - θ, so one symbol does not show the direction, and
+only the order of the turned symbols does. Since pd = imag(e conj(a)) / 16 for the decision
+a, pd is the turn of a symbol against its own decision. A jump that falls
+between two symbol instants turns the earlier symbol forward in the old
+frame and the later one backward in the new frame, and the two largest
+energies of the window then lie on adjacent symbols whose pd have opposite
+signs. pd follows the turn only while the turned point stays inside its
+decision cell, so the pair must also hold most of the window energy and
+stay below one squared grid unit. The detector gives the direction from the
+sign of the older pd in that case only, and marks it with
+``phase_dir_valid``. A jump close to a symbol instant turns one symbol by
+about 45 degrees and its neighbours by a few degrees only, so no pair is
+found and the direction is not given.
 
 State
 ^^^^^
@@ -411,127 +425,175 @@ significant bit down. All fields are 0 after reset and on a cleared slot.
 ==========  ==================  ==============================================
 Field       Format              Meaning
 ==========  ==================  ==============================================
-``x``       4 x signed 12       narrowed phase errors, x[0] newest
-``u``       4 x unsigned 20     error energies, u[0] newest
+``x``       6 x signed 12       narrowed phase errors, x[0] newest
+``u``       6 x unsigned 20     error energies, u[0] newest
 ``mag``     unsigned 28         running mean M of u, 8 fraction bits
-``peak``    unsigned 21         largest energy sum P of the watch
+``turn``    unsigned 20         running mean A of \|x\|, 8 fraction bits
+``peak``    unsigned 22         largest window energy P of the watch
 ``up``      1 bit               direction at P
+``valid``   1 bit               direction found at P
 ``watch``   unsigned 3          watch count W
 ``hold``    unsigned 5          hold-off count H
 ``fill``    unsigned 11         active symbols since clear, up to 1,024
 ==========  ==================  ==============================================
 
-The word is 197 bits wide (``JumpStateW``). x[0] and u[0] are in the least
+The word is 283 bits wide (``JumpStateW``). x[0] and u[0] are in the least
 significant bits of their fields.
 
 Update
 ^^^^^^
 
-``clear`` is high on a slot with ``init`` set, a carrier mode other than
-CAR_DD or a sequencer state other than LOCKED, and ``hold`` is
-``gate.freeze``. A cleared slot returns the reset state, a held slot returns
-the state unchanged, and neither reports a jump. Otherwise the symbol gives
+The block takes the state, pd, e and ``qam``. ``clear`` is high on a slot
+with ``init`` set, a carrier mode other than CAR_DD or a sequencer state
+other than LOCKED, and ``hold`` is ``gate.freeze``. A cleared slot returns
+the reset state, a held slot returns the state unchanged, and neither
+reports a jump. Otherwise the symbol gives
 
   x = rsat(pd, 2, 12),   a = rsat(e.i, 2, 12),   b = rsat(e.q, 2, 12)
 
   u = (a\ :sup:`2` + b\ :sup:`2`) >> 4
 
-and with the stored words
+The window holds the new symbol and the five newest stored ones, w[0] = u
+and w[i] = u[i - 1], z[0] = x and z[i] = x[i - 1] for i = 1 to 5. The
+oldest stored symbol leaves the window and enters the means:
 
-  S = u[0] + u[1] + u[2]
+  S = w[0] + w[1] + w[2] + w[3] + w[4] + w[5]
 
-  D = x[3] + x[2] - x[0] - x
+  M' = M + asr(256 u[5] - M, 8)
 
-  M' = M + asr(256 u[3] - M, 8)
+  A' = A + asr(256 \|x[5]\| - A, 8)
 
   fill' = min(fill + 1, 1024)
 
-S is the energy of the three symbols centred on u[1], and D is the doublet
-of the two symbols before that centre against the two after it. M follows
-the energy that leaves the stored words, so the burst does not raise its
-own threshold. The watch starts when
+so the burst does not raise its own threshold. The pair is found from the
+two largest energies of the window. i0 is the index of the largest w[i]
+and i1 the index of the largest w[i] with i other than i0, each the
+smallest index among equal values. With o = max(i0, i1) and
+n = min(i0, i1), the older and the newer symbol of the two,
 
-  (W = 0) and (H = 0) and (fill' = 1024) and (256 S > 20 M') and (S > 64)
+  pair = (o = n + 1) and (w[i0] < 1024) and (3 (w[i0] + w[i1]) > 2 S) and
+  (z[o] z[n] < 0) and (256 \|z[o]\| > 2 A') and (256 \|z[n]\| > 2 A') and
+  (``qam`` is 16- or 64-QAM)
 
-and then W' = 4, P' = S and ``up``' = (D > 0). While W > 0, W' = W - 1, and
-P' = S and ``up``' = (D > 0) when S > P. A jump is reported in the symbol
-with W = 1:
+  dir = pair and (z[o] > 0)
 
-  ``phase_jump`` = (W = 1),   ``phase_dir`` = ``phase_jump`` and ``up``'
+The watch starts when
 
-so ``phase_dir`` is 1 for +90 degrees and 0 without a jump. The hold-off is
-H' = 16 after a report and max(H - 1, 0) otherwise. Finally the new x and u
-enter the stored words (x'[0] = x, x'[i] = x[i - 1], and the same for u).
+  (W = 0) and (H = 0) and (fill' = 1024) and (256 S > K M') and (S > 256)
 
-Threshold
-^^^^^^^^^
+with the factor K of the Thresholds table, and then W' = 6, P' = S, ``up``' = dir and ``valid``' = pair. While W > 0,
+W' = W - 1, and P' = S, ``up``' = dir and ``valid``' = pair when S > P. A
+jump is reported in the symbol with W = 1:
 
-The test 256 S > 20 M' asks for a three-symbol energy above 20 times the mean
-energy of one symbol, or 6.7 times its own mean. The mean settles within the
-1,024 symbols of the fill (to 98%). With a factor of 18 the detector gave 3
-false alarms in the locked symbols of ``phase_jump_fa``, and none with 20
-(see Limits). The floor of 64 stops a detection on quantization noise at a
-very high MER.
+  ``phase_jump`` = (W = 1)
+
+  ``phase_dir`` = ``phase_jump`` and ``up``'
+
+  ``phase_dir_valid`` = ``phase_jump`` and ``valid``'
+
+so ``phase_dir`` is 1 for +90 degrees, and both are 0 without a jump or
+without a valid direction. The hold-off is H' = 16 after a report and
+max(H - 1, 0) otherwise. Finally the new x and u enter the stored words
+(x'[0] = x, x'[i] = x[i - 1], and the same for u), and x[5] and u[5] are
+dropped.
+
+Thresholds
+^^^^^^^^^^
+
+The following table gives the factor K of each constellation. Codes 5 to 7
+use the factor of code 4.
+
+=========  ====  ====
+Code       M     K
+=========  ====  ====
+0          16    28
+1          32    36
+2          64    36
+3          128   29
+4          256   29
+=========  ====  ====
+
+The test 256 S > K M' asks for a six-symbol energy above K times the mean
+energy of one symbol, 4.7 times its own mean for K = 28. The mean settles
+within the 1,024 symbols of the fill (to 98%). At 256-QAM the slicer error
+of a turned symbol is bounded by its decision cell, and the burst of a jump
+reaches only 13 to 40 times the mean, so K stays close to the noise there.
+At 16- and 64-QAM the burst of most jumps reaches 30 to 150 times the mean.
+
+The false alarms seen during the choice of these values were all clusters
+of noise peaks of 5 to 12 times the mean within the window, with no decision
+error and no turn of the decisions before and after the report. A factor of 26
+gave one at 64-QAM in ``phase_jump_fa31`` and one at 256-QAM in
+``phase_jump_frac`` in the floating-point receiver. On the bit-exact model,
+K = 28 with a floor of 64 gave one at 16-QAM in ``phase_jump_fa31`` and
+eight at 16- and 64-QAM in the pull-in runs, and K = 32 at 64-QAM left two
+of them. At
+a high MER the mean is small, and such a cluster of 16-QAM carries about a
+fifth of a squared grid unit, which the floor of 256 (a quarter) removes.
+At 64-QAM the factor of 36 removes the rest. At 256-QAM, K = 28 gave one
+report in ``mer256``, a window of 28.5 times the mean without a decision
+error, which K = 29 removes at the cost of 2 of the 45 jumps that K = 28
+reported on the model. The factors of the cross constellations follow their
+square neighbours and were not measured.
+
+A pd of either sign above twice the mean of \|x\| is taken as a turn. The
+pair must hold two thirds of the window energy, because a jump at a symbol
+instant at 16-QAM and 25 dB spreads its energy over four symbols, and the
+two largest of them then gave two wrong directions on the model. The
+energy of each symbol of the pair must stay below 1,024, an error of one
+grid unit, because a larger turn carries the point across its decision cell
+and the sign of pd no longer follows the turn. The direction is left out
+at 32-, 128- and 256-QAM, where a turn of 20 to 70 degrees carries even a
+corner point across several cells.
 
 Limits
 ^^^^^^
 
-A turn of +θ with the part F gives the same symbol as a turn of
--(90 - θ) with the part 1 - F, so one symbol does not show the direction,
-and only the order of the two lobes does. A jump close to a symbol instant
-turns that symbol by about 45 degrees, which gives an error of random sign,
-and its neighbours by a few degrees only. That is less than the noise and
-the intersymbol interference that the split adds. At 256-QAM the slicer
-error of a turned symbol is bounded by the decision cell, so the burst is
-weak against the noise.
+A jump that falls near the middle between two symbol instants turns both
+neighbours by a few degrees only, and a jump near a symbol instant at
+256-QAM spreads a cell-bounded error over about eight symbols. Part of
+these jumps stays below a threshold that keeps the noise of the clean runs
+out. The direction is given for a small part of the jumps, all of them at
+16-QAM in the runs below.
 
-The shape of a jump was measured on the bit-exact model in the locked
-symbols of ``phase_jump_ci``, ``phase_jump_p90`` and ``phase_jump_m90`` (26
-jumps at 16-QAM and 25 dB Es/N0, 44 at 256-QAM and 31.4 dB), whose stimulus
-places every jump at the peak of a transmitted pulse, and on
-``phase_jump_fa`` without jumps (197,957 locked symbols at 16-QAM and
-178,501 at 256-QAM, 7 MBd). The floating-point receiver gave the same shapes
-on ``phase_jump_ci``. The error energy is S over 3 M', here with the mean
-taken over the 64 symbols before. The direction was taken as the sign of a
-kernel of +1 over the older and -1 over the newer half, 2 to 16 symbols
-long, at the largest of 5 positions around the jump. The following table
-gives the results.
+The rule was measured over the locked symbols of ``phase_jump_ci``,
+``phase_jump_frac_ci``, ``phase_jump_p90``, ``phase_jump_m90`` and
+``phase_jump_frac`` (jumps on symbol instants and at random fractions of a
+symbol, 16-QAM at 25 and 31.4 dB, 64- and 256-QAM at 31.4 dB), and over
+``phase_jump_fa`` and ``phase_jump_fa31`` without jumps (residual FM of
+100 kHz peak to peak). A jump counts as reported when a report follows it
+within 64 symbols, and every other report is a false alarm. The following
+table gives the results of the floating-point receiver (``make
+jump-study``) and of the bit-exact model (``make model-jump``).
 
-=======================================  ==============  ==============
-Measure                                  16-QAM          256-QAM
-=======================================  ==============  ==============
-Largest error energy near a jump         6.8 to 23.7     2.5 to 39
-Jumps with an error energy below 7       2 of 26         29 of 44
-Largest error energy without a jump      6.3             5.9
-Jumps given the right direction          11 to 17 of 26  16 to 21 of 44
-=======================================  ==============  ==============
+=======================================  ==============  ==============  ==============
+Measure                                  16-QAM          64-QAM          256-QAM
+=======================================  ==============  ==============  ==============
+Jumps reported, receiver                 39 of 39        20 of 23        41 of 59
+Jumps reported, model                    38 of 39        24 of 26        43 of 65
+Directions given and right, receiver     6 of 6          none given      none given
+Directions given and right, model        6 of 6          none given      none given
+False alarms, receiver                   0 in 638,443    0 in 512,546    0 in 681,087
+False alarms, model                      0 in 647,656    0 in 555,551    0 in 748,665
+=======================================  ==============  ==============  ==============
 
-The detector was run on the same cases in the top-level tests, where every
-beat matched the bit-exact model. The following table gives the jumps
-reported within 64 symbols, those with the right direction, and the reports
-without a jump.
-
-==============================  ==============  ==============
-Case                            16-QAM          256-QAM
-==============================  ==============  ==============
-``phase_jump_ci``, reported     8 of 8          2 of 8
-``phase_jump_ci``, direction    6 of 8          1 of 8
-p90 and m90, reported           18 of 18        21 of 36
-p90 and m90, direction          12 of 18        11 of 36
-``phase_jump_fa``, reports      0               0
-==============================  ==============  ==============
-
-The detector therefore reports every jump of these cases at 16-QAM and about
-half at 256-QAM, and the direction it gives for a jump at a symbol instant
-is little better than chance.
+The model was also run over the cases of ``make model-long``, none of
+which holds a jump. The pull-in runs (``pullin5``, ``pullin18``,
+``pullin5_all_*`` and ``pullin18_all_*``) and the FM runs (``fm100k_1mbd``
+and ``fm100k_7mbd``) gave no report in 12,258,937 locked symbols, 3,976,862
+of them at 256-QAM and 5,775,040 at 64-QAM. ``mer256`` gave none either.
+The one report of the set came at the start of the 10 us dropout of the
+64-QAM channel of ``dropout``, where the signal vanishes and returns with a
+new carrier phase, a few symbols before the loss of lock is declared.
 
 Pipeline
 ^^^^^^^^
 
-The block returns the next state, ``phase_jump`` and ``phase_dir``
-LJump = 4 cycles after the input strobe. The slicer error is taken with its
-own strobe at TSlc, two cycles ahead of pd, and its energy is ready for the
-second stage.
+The block returns the next state, ``phase_jump``, ``phase_dir`` and
+``phase_dir_valid`` LJump = 5 cycles after the input strobe. The slicer
+error is taken with its own strobe at TSlc, two cycles ahead of pd, and its
+energy is ready for the second stage. The output registers drive the write
+data of the carrier segment at TCarWr.
 
 Sequencer Recovery
 ~~~~~~~~~~~~~~~~~~
@@ -910,33 +972,35 @@ The three blocks have flat ports, because the carrier unit wires them
 internally. The following table lists the ports of each block besides
 ``clk`` and ``rst_n``.
 
-=================  =========  =============================  ===================
-Port               Direction  Type                           Block
-=================  =========  =============================  ===================
-``in_valid``       in         logic                          all
-``state_in``       in         ``fd_state_t``                 fd
-``y``              in         ``cplx_t``                     fd
-``qam``            in         ``qam_e``                      fd
-``clear``          in         logic                          fd, jump
-``hold``           in         logic                          fd, jump, sweep
-``out_valid``      out        logic                          all
-``state_out``      out        ``fd_state_t``                 fd
-``fd_err``         out        signed 16                      fd
-``fd_lock``        out        logic                          fd
-``ch``             in         ``logic [ChW-1:0]``            sweep
-``sup_state``      in         ``sup_state_e``                sweep
-``fd_lock``        in         logic                          sweep
-``sweep``          in         ``cfg_sweep_t``                sweep
-``rate_ratio``     in         16 bits                        sweep
-``restart``        in         ``logic [NumCh-1:0]``          sweep
-``sweep_off``      out        signed 24                      sweep
-``expired``        out        logic                          sweep
-``state_in``       in         ``jump_state_t``               jump
-``pd``             in         signed 16                      jump
-``state_out``      out        ``jump_state_t``               jump
-``phase_jump``     out        logic                          jump
-``phase_dir``      out        logic                          jump
-=================  =========  =============================  ===================
+===================  =========  =============================  ===================
+Port                 Direction  Type                           Block
+===================  =========  =============================  ===================
+``in_valid``         in         logic                          all
+``state_in``         in         ``fd_state_t``                 fd
+``y``                in         ``cplx_t``                     fd
+``qam``              in         ``qam_e``                      fd, jump
+``clear``            in         logic                          fd, jump
+``hold``             in         logic                          fd, jump, sweep
+``out_valid``        out        logic                          all
+``state_out``        out        ``fd_state_t``                 fd
+``fd_err``           out        signed 16                      fd
+``fd_lock``          out        logic                          fd
+``ch``               in         ``logic [ChW-1:0]``            sweep
+``sup_state``        in         ``sup_state_e``                sweep
+``fd_lock``          in         logic                          sweep
+``sweep``            in         ``cfg_sweep_t``                sweep
+``rate_ratio``       in         16 bits                        sweep
+``restart``          in         ``logic [NumCh-1:0]``          sweep
+``sweep_off``        out        signed 24                      sweep
+``expired``          out        logic                          sweep
+``state_in``         in         ``jump_state_t``               jump
+``pd``               in         signed 16                      jump
+``err``              in         ``cplx_t``                     jump
+``state_out``        out        ``jump_state_t``               jump
+``phase_jump``       out        logic                          jump
+``phase_dir``        out        logic                          jump
+``phase_dir_valid``  out        logic                          jump
+===================  =========  =============================  ===================
 
 The sequencer rules need the following additions outside these blocks: a
 ``reseed`` bit of ``mode_t`` for the gain control, a ``fine`` bit of

@@ -105,6 +105,7 @@ package tqm_car_pkg;
   typedef struct packed {
     tqm_rcv_pkg::jump_state_t  jump;
     tqm_rcv_pkg::fd_state_t    fd;
+    logic                      jump_valid;
     logic                      jump_dir;
     logic                      jump_seen;
     logic signed [FreqW-1:0]   freq_avg2;
