@@ -501,9 +501,9 @@ module tqm_car_tb;
     // detectors
     fd_model(fd_unpack(ctx.fd), yi, yq, qam, r.desc.init || mode != 1, r.freeze, fd_next, fd_err,
              fd_lock);
-    jump_model(jump_unpack(ctx.jump), pd, longint'($signed(r.e.i)), longint'($signed(r.e.q)),
-               qam, r.desc.init || mode != 2 || r.desc.mode.state != SUP_LOCKED, r.freeze,
-               jump_next, phase_jump, phase_dir, phase_dir_valid);
+    jump_model(jump_unpack(ctx.jump), pd, longint'($signed(r.e.i)), longint'($signed(r.e.q)), qam,
+               r.desc.init || mode != 2 || r.desc.mode.state != SUP_LOCKED, r.freeze, jump_next,
+               phase_jump, phase_dir, phase_dir_valid);
 
     // loop terms of the slot's state, with the detector state read
     third = r.desc.mode.state inside {SUP_LOCKED, SUP_WARM};
@@ -721,10 +721,9 @@ module tqm_car_tb;
       fail("met.car_freq", n, met.car_freq, rec[n%Ring].car_freq);
     if (live(
             n
-        ) && {met.fd_lock, met.sweep_expired, met.phase_jump, met.phase_dir,
-              met.phase_dir_valid} !== {rec[n%Ring].fd_lock, rec[n%Ring].sweep_expired,
-                                        rec[n%Ring].phase_jump, rec[n%Ring].phase_dir,
-                                        rec[n%Ring].phase_dir_valid})
+        ) && {met.fd_lock, met.sweep_expired, met.phase_jump, met.phase_dir, met.phase_dir_valid}
+            !== {rec[n%Ring].fd_lock, rec[n%Ring].sweep_expired, rec[n%Ring].phase_jump,
+                 rec[n%Ring].phase_dir, rec[n%Ring].phase_dir_valid})
       fail("met flags", n, {
            met.fd_lock, met.sweep_expired, met.phase_jump, met.phase_dir, met.phase_dir_valid}, {
            rec[n%Ring].fd_lock,

@@ -201,7 +201,7 @@ package tqm_rcv_ref_pkg;
   typedef struct {
     longint x[6];
     longint u[6];
-    longint mag, turn, peak, up, valid, watch, hold, fill;
+    longint mag,  turn, peak, up, valid, watch, hold, fill;
   } jump_model_t;
 
   function automatic jump_model_t jump_unpack(jump_state_t s);
@@ -293,13 +293,13 @@ package tqm_rcv_ref_pkg;
     end
     sum = 0;
     for (int i = 0; i < 6; i++) sum += w[i];
-    n.mag = s.mag + asr(s.u[5] * 256 - s.mag, 8);
+    n.mag  = s.mag + asr(s.u[5] * 256 - s.mag, 8);
     n.turn = s.turn + asr(jump_abs(s.x[5]) * 256 - s.turn, 8);
     n.fill = s.fill + 1 > 1024 ? 1024 : s.fill + 1;
-    over = sum * 256 > jump_factor(qam) * n.mag && sum > 256;
+    over   = sum * 256 > jump_factor(qam) * n.mag && sum > 256;
 
     // turn pair on the two largest energies, lowest index first among equals
-    first = 0;
+    first  = 0;
     for (int i = 1; i < 6; i++) if (w[i] > w[first]) first = i;
     second = first == 0 ? 1 : 0;
     for (int i = 0; i < 6; i++) if (i != first && w[i] > w[second]) second = i;

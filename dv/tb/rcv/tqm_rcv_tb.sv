@@ -92,12 +92,12 @@ module tqm_rcv_tb;
   logic                    jp_dir_valid;
 
   tqm_car_jump u_jump (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .err_valid (jp_err_valid),
-      .err       (jp_err),
-      .in_valid  (jp_in_valid),
-      .state_in  (jp_state_in),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .err_valid      (jp_err_valid),
+      .err            (jp_err),
+      .in_valid       (jp_in_valid),
+      .state_in       (jp_state_in),
       .pd             (jp_pd),
       .qam            (jp_qam),
       .clear          (jp_clear),
@@ -466,15 +466,22 @@ module tqm_rcv_tb;
     jp_in_valid <= 1'b0;
     repeat (LJump) @(posedge clk);
     #0;
-    jump_model(jump_unpack(jump_ctx), pd, err_i, err_q, qam, clear, hold, want, want_jump,
-               want_dir, want_valid);
+    jump_model(jump_unpack(jump_ctx), pd, err_i, err_q, qam, clear, hold, want, want_jump, want_dir,
+               want_valid);
     if (!jp_out_valid || !jump_same(
             jump_unpack(jp_state_out), want
         ) || jp_jump != want_jump || jp_dir != want_dir || jp_dir_valid != want_valid) begin
       errors++;
       if (errors < 10)
-        $error("jump: jump %0d/%0d dir %0d/%0d valid %0d/%0d", jp_jump, want_jump, jp_dir,
-               want_dir, jp_dir_valid, want_valid);
+        $error(
+            "jump: jump %0d/%0d dir %0d/%0d valid %0d/%0d",
+            jp_jump,
+            want_jump,
+            jp_dir,
+            want_dir,
+            jp_dir_valid,
+            want_valid
+        );
     end
     jump_ctx = jp_state_out;
     jump = jp_jump;
@@ -499,8 +506,8 @@ module tqm_rcv_tb;
 
     $display("jump: random words");
     for (int k = 0; k < 6000; k++)
-      jump_slot(random_word(), random_word(), random_word(), $urandom_range(0, 7),
-                $urandom_range(0, 2999) == 0, $urandom_range(0, 15) == 0, jump, dir, valid);
+      jump_slot(random_word(), random_word(), random_word(), $urandom_range(0, 7), $urandom_range(
+                0, 2999) == 0, $urandom_range(0, 15) == 0, jump, dir, valid);
 
     // Three symbols of large error of random sign at symbol 1500 of every 2000,
     // at 256-QAM, where no direction is given

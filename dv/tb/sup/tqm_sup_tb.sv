@@ -414,9 +414,9 @@ module tqm_sup_tb;
     if (burst[ch] > 0) burst[ch]--;
 
     r.phase_jump = $urandom_range(0, 199) == 0;
-    r.phase_dir  = r.phase_jump && $urandom_range(0, 1);
+    r.phase_dir = r.phase_jump && $urandom_range(0, 1);
     r.phase_valid = r.phase_jump && $urandom_range(0, 1);
-    r.coef_sat   = $urandom_range(0, 99) == 0;
+    r.coef_sat = $urandom_range(0, 99) == 0;
     if (!(r.state inside {SUP_TRACK, SUP_WARM})) band_draw(r, 1'($urandom_range(0, 1)));
     r.tim_freq = $urandom;
     r.power    = 16'($urandom);
@@ -695,25 +695,25 @@ module tqm_sup_tb;
       slc.res   <= r.live ? r.res : slc_res_t'('x);
 
       r = rec_at(now - TMet);
-      met.valid         <= r.live;
-      met.mer_db        <= 16'(r.mer_db);
-      met.mer_new       <= r.mer_new;
-      met.err_short     <= 16'(r.err_short);
-      met.cma_cost      <= 16'(r.cma_cost);
-      met.tap_energy    <= 16'(r.tap_energy);
-      met.coef_sat      <= r.coef_sat;
-      met.fd_lock       <= r.fd_lock;
-      met.sweep_expired <= r.expired;
-      met.phase_jump    <= r.phase_jump;
-      met.phase_dir     <= r.phase_dir;
+      met.valid           <= r.live;
+      met.mer_db          <= 16'(r.mer_db);
+      met.mer_new         <= r.mer_new;
+      met.err_short       <= 16'(r.err_short);
+      met.cma_cost        <= 16'(r.cma_cost);
+      met.tap_energy      <= 16'(r.tap_energy);
+      met.coef_sat        <= r.coef_sat;
+      met.fd_lock         <= r.fd_lock;
+      met.sweep_expired   <= r.expired;
+      met.phase_jump      <= r.phase_jump;
+      met.phase_dir       <= r.phase_dir;
       met.phase_dir_valid <= r.phase_valid;
-      met.car_freq      <= r.car_freq;
-      met.tim_freq      <= r.tim_freq;
-      met.power         <= r.power;
-      met.band_hi       <= 24'(r.band_hi);
-      met.band_lo       <= 24'(r.band_lo);
+      met.car_freq        <= r.car_freq;
+      met.tim_freq        <= r.tim_freq;
+      met.power           <= r.power;
+      met.band_hi         <= 24'(r.band_hi);
+      met.band_lo         <= 24'(r.band_lo);
 
-      cyc               <= now;
+      cyc                 <= now;
     end
   end
 
