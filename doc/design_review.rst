@@ -497,3 +497,90 @@ and closure, and its long cases were run. The findings are listed below.
      - tqm_hold in rtl/common serves the timing unit, the gain control and its
        band-edge module, and tqm_car_rot is instantiated twice.
      - agc, tim and car unit testbenches, every CI test equal on every beat.
+
+Review of the Revised Acquisition and Recovery Plan
+===================================================
+
+The acquisition and recovery part of the plan was revised after the first
+measurements of the built design, and the revision was reviewed in the same
+way, by a reviewer who had only the requirements and the revised plan. The
+cases below are its findings, with the state of each fix in this revision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 13
+     - 256-QAM at 7 MBd with CableLabs 2 or the -13 dBc reflection. With the
+       DFE behind the derotator, a coarse step of 4% of Rs turns the cancelling
+       taps by 2 pi f d and leaves a residual echo of -12.9 to -15.8 dBc, so
+       the eye closes and the right position is never handed over.
+     - serious
+     - Built: the FFE and the DFE both sit ahead of the derotator, the DFE is
+       fed with the limited equalizer output in ACQUIRE and with the decision
+       rotated back from the hand-over on, and its taps are limited in CMA.
+       Not built: the sweep in windows with fine positions that preset the
+       loop frequency, so every sweep position still starts the equalizer
+       from a context init.
+     - acq_echo_ci (ACQUIRE with the blind DFE on echo channels, scoreboarded
+       on every beat), dfe_runaway_ci, mer_cl1_ci to mer_micro_ci and
+       echo_sweep_ci (group known).
+   * - 14
+     - 256-QAM at 1 MBd under 100 kHz FM, LOCKED, then a 10 us dropout. The
+       saved frequency can lie 3.8% of Rs from the carrier, and WARM times out
+       to COLD.
+     - serious
+     - Not built: WARM restores the taps with the coarse frequency of the save
+       and starts the fine loop from the coasted live frequency and rate.
+     - None yet. fm_ci and fm_impulse1_ci (group known) show that a 1 MBd
+       channel under this FM does not lock at all.
+   * - 15
+     - A burst during TRACK spoils the MER window and the running timer times
+       the right position out. The same burst in WARM ends in COLD.
+     - serious
+     - Built: ERASURE symbols enter no MER window, and the sequencer count and
+       the sweep dwell count pause on a frozen symbol, so the longest freeze
+       bounds every pause.
+     - burst_track_ci (locks at the same position), burst_long_ci,
+       sup unit testbench (frozen stretch in ACQUIRE), burst_warm_ci (group
+       known: the 7 MBd channels still fail the warm attempt).
+   * - 16
+     - The lane section put CMA on the FFE output while the acquisition
+       section adapted both filters on the full output, so a model and an RTL
+       written from different sections disagree on the first ACQUIRE update.
+     - minor
+     - Built: CMA adapts both filters on z', the sum of the FFE and the DFE
+       ahead of the derotator, and the equalizer chapter states it once.
+     - acq_echo_ci, eq unit testbench.
+   * - 17
+     - The snapshot of the hand-over taps shared the save flag, which also
+       saved the frequencies and set saved-valid, and a restore reloaded the
+       frequencies of the failed hand-over.
+     - minor
+     - Not built: it belongs to the sweep in windows of finding 13.
+     - None yet.
+   * - 18
+     - A +10 dB step on a LOCKED 256-QAM channel trips the impulse flag, and
+       at the longest freeze only the power references are reseeded, so LMS
+       runs on a constellation 3.2 times too large.
+     - serious
+     - Not built. A gain reseeded from a free-running power average at the
+       end of the freeze came within 0.2 dB on the model, but the channels
+       still lost lock after 1,024 symbols of coasting.
+     - level_step_ci, level_step_pm_ci (group known).
+   * - 19
+     - The revision as a whole: the equalizer ahead of the derotator changes
+       the widths of the DFE line, the EQ and EQ line segments and the
+       equalizer output, and the burst and jump rules widen the CAR segment.
+     - moderate
+     - The EQ line segment is 992 bits on four macros, the EQ segment 105
+       bits, the CAR segment 751 bits on three macros. No port cycle moved,
+       and the issue-to-last-write bound stays 54 against the spacing rule
+       of 56.
+     - make formal, full_rate16 through reconfig and backpressure, every CI
+       test scoreboarded on every beat.
