@@ -36,6 +36,8 @@ struct Options {
     bool sweep = false;             // default sweep in place of the harness's off
     int dfe_limit = -1;             // MODE.DFE_LIMIT, -1 for the preset
     int dfe_cma_shift = -1;         // MODE.DFE_CMA_SHIFT, -1 for the preset
+    int dfe_cma_add = 0;            // added to the DFE_CMA_SHIFT preset
+    std::vector<std::pair<double, int>> main_taps;  // MODE.MAIN_TAP from a symbol rate up
     std::vector<std::pair<int, uint32_t>> overrides;
 };
 
@@ -77,6 +79,12 @@ static Options parse(int argc, char **argv)
         else if (arg == "--sweep")            options.sweep = std::stoi(value) != 0;
         else if (arg == "--dfe-limit")        options.dfe_limit = std::stoi(value);
         else if (arg == "--dfe-cma-shift")    options.dfe_cma_shift = std::stoi(value);
+        else if (arg == "--dfe-cma-add")      options.dfe_cma_add = std::stoi(value);
+        else if (arg == "--main-tap") {
+            const size_t at = value.find('@');
+            const double from_hz = at == std::string::npos ? 0.0 : std::stod(value.substr(at + 1));
+            options.main_taps.emplace_back(from_hz, std::stoi(value.substr(0, at)));
+        }
         else if (arg == "--set") {
             const size_t equals = value.find('=');
             if (equals == std::string::npos)
@@ -92,7 +100,7 @@ static Options parse(int argc, char **argv)
             "usage: model_run STIM_DIR [--settle N] [--samples N] [--channel C]... [--trace C]\n"
             "       [--tim-kp-add N] [--tim-ki-gap N] [--tim-lock-kp-add N] [--tim-lock-ki-gap N]\n"
             "       [--mu-add N] [--car-preset 0|1|2|3] [--offload-shift N] [--sweep 0|1]\n"
-            "       [--dfe-limit N] [--dfe-cma-shift N]\n"
+            "       [--dfe-limit N] [--dfe-cma-shift N] [--dfe-cma-add N] [--main-tap N[@RS_HZ]]...\n"
             "       [--set WORD=VALUE]...");
     return options;
 }
@@ -100,7 +108,7 @@ static Options parse(int argc, char **argv)
 // -----------------------------------------------------------------------------
 // Preset changes on top of the harness programming
 // -----------------------------------------------------------------------------
-static void adjust(ChannelConfig &config, const Options &options)
+static void adjust(ChannelConfig &config, const StimChannel &channel, const Options &options)
 {
     uint32_t &tim = config.words[CFG_TIM_GAIN];
     const int kp = (int)field(tim, 4, 0) + options.tim_kp_add;
@@ -119,8 +127,15 @@ static void adjust(ChannelConfig &config, const Options &options)
     uint32_t &mode = config.words[CFG_MODE];
     if (options.dfe_limit >= 0)
         mode = (mode & ~(0xFFu << 16)) | ((uint32_t)options.dfe_limit << 16);
-    if (options.dfe_cma_shift >= 0)
-        mode = (mode & ~(0x1Fu << 24)) | ((uint32_t)options.dfe_cma_shift << 24);
+    const int dfe_cma_shift =
+        options.dfe_cma_shift >= 0 ? options.dfe_cma_shift : (int)field(mode, 28, 24) + options.dfe_cma_add;
+    mode = (mode & ~(0x1Fu << 24)) | ((uint32_t)dfe_cma_shift << 24);
+    double tap_from_hz = -1.0;
+    for (const auto &tap : options.main_taps)
+        if (tap.first <= channel.rs_hz && tap.first > tap_from_hz) {
+            tap_from_hz = tap.first;
+            mode = (mode & ~(0xFu << 8)) | ((uint32_t)tap.second << 8);
+        }
 
     const uint32_t *car = kCarPresets[options.car_preset][config.qam()];
     config.words[CFG_CAR_GAIN] = car[0] | (car[1] << 8) | (car[2] << 16) | (car[3] << 24);
@@ -173,7 +188,7 @@ int main(int argc, char **argv)
                 std::find(options.channels.begin(), options.channels.end(), channel.index) == options.channels.end())
                 continue;
             ChannelConfig config = program_channel(stim, channel, true);
-            adjust(config, options);
+            adjust(config, channel, options);
             config.bank = default_bank(config.mf_bank());
             Channel model(config);
             model.keep_history(true);
