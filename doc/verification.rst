@@ -615,7 +615,10 @@ Field            Value
 ===============  ==============================================================
 QAM              code of the case's constellation
 MF_BANK          bank nearest to the case's roll-off
-MAIN_TAP         12
+MAIN_TAP         preset of the equalizer chapter for the case's
+                 constellation and rate
+DFE_LIMIT        32
+DFE_CMA_SHIFT    preset of the equalizer chapter
 TIM_STEP         round(Fs / (2 Rs) 2^24)
 RATE_RATIO       round(Rs / Fs 2^16)
 TIM_GAIN         kp = round(log2(Es Kf / s)) + 3, ki = kp + 8,
@@ -630,10 +633,9 @@ FREEZE           IMP_SHIFT 3, MAX_LEN at its reset value, HANGOVER 48
 SWEEP            0
 ===============  ==============================================================
 
-The chapters give no preset for MAIN_TAP. Main tap 12 leaves six symbols of
-FFE ahead of the main tap for precursor echoes, as in the floating-point
-receiver, and it raised the model's MER on ``mer256`` by 1 dB over the reset
-value of 4.
+MAIN_TAP, DFE_LIMIT and DFE_CMA_SHIFT follow the Step-Size Presets of the
+equalizer chapter, with 2.5 MBd as the rate that separates the two rows of a
+constellation.
 
 4.3 Harness
 -----------
@@ -965,35 +967,16 @@ mer_micro_ci   2    256   1      6,145   30.68     30.84      31.19
 mer_micro_ci   3    64    1      3,073   31.37     31.00      31.20
 =============  ===  ====  =====  ======  ========  =========  ==========
 
-Seven of the 20 channels never reach LOCKED: 256-QAM at 7 MBd on every
-model, 64-QAM at 7 MBd under the strong reflection, and 256-QAM at 1 MBd
-under CableLabs 2. Each has an echo more than two symbols behind the main
-path, and each stays in ACQUIRE with its MER register near that of the
-floating-point receiver, which fails on the same channels. The DFE adapts
-in ACQUIRE, but at the preset DFE_CMA_SHIFT of 22 its CMA update rounds to
-zero, and with MAIN_TAP at 12 the FFE spans only 1.5 symbols behind its main
-tap, so the CMA output never reaches the hand-over level. The table above
-was measured before the DFE was moved ahead of the derotator. On the moved
-DFE ``mer_cl1_ci`` and ``mer_cl2_ci`` matched the model beat for beat with
-the same channels unlocked. Two locked channels miss the MER target on their MER
-register, which is one window at the end of the run: channel 3 of
-``mer_cl3_ci`` reads 0.59 dB and channel 2 of ``mer_micro_ci`` 0.51 dB
-below the reference, while their soft outputs are 0.31 and 0.35 dB below.
-
-The long tests were run on the design (``make top-mer_cl1`` to
-``make top-mer_micro``), and the ``model_run`` program of ``harness.mk``
-with ``--settle 20000`` gives the same figures on the model. They give the
-same lock times as the CI tests on every channel, and the same seven
-channels never lock. The soft-output MER of the locked channels is 30.04 to
-30.98 dB, within 0.37 dB of the reference on every one. The MER register,
-one window at the end of the run, reads more than 0.5 dB below the
-reference on three of them (0.56 dB on channel 2 of ``cable_cl3``, 0.51 dB
-on channel 3 of ``cable_refl`` and 0.68 dB on channel 1 of
-``cable_micro``). With MAIN_TAP set to 6 on the model, which leaves 4.5
-symbols of FFE behind the main tap, every channel of the five cases locks
-within its bound except 256-QAM at 7 MBd under CableLabs 2, whose echo of
-17.5 symbols only the DFE spans. The 256-QAM channels at 1 MBd then lose
-about 0.7 dB of MER.
+The table above was measured with MAIN_TAP 12 and the blind DFE at rest,
+before the presets of the equalizer chapter. With those presets the model
+(``model_run`` of ``harness.mk`` with ``--settle 16384``) locks 16 of the 20
+channels within their bounds. The four that miss are 256-QAM at 7 MBd under
+CableLabs 2 (47,105 symbols), CableLabs 3 and the reflection (never) and the
+micro-reflection (59,393). Every 64-QAM channel locks by 4,097 symbols and
+every 256-QAM channel at 1 MBd by 10,241. The soft-output MER of the locked
+channels is 29.97 to 30.97 dB. The floating-point reference of these
+presets was not rerun, so the MER columns above are those of the earlier
+presets.
 
 5 Test Plan and Coverage
 ========================

@@ -63,31 +63,36 @@ static const uint32_t kCarGain[5][4] = {
 // Equalizer step shifts: CMA, LMS FFE, DFE
 static const uint32_t kEqShift[5][3] = {{8, 10, 2}, {10, 11, 3}, {12, 12, 4}, {14, 13, 5}, {16, 14, 6}};
 
-// Blind DFE per constellation and symbol rate: a row applies from its rate
-// up to the next row of the same constellation. These are the reset values
-// of MODE until the floating-point receiver gives its own.
-struct DfePreset {
+// Main tap and blind DFE per constellation and symbol rate. A row applies
+// from its rate up to the next row of the same constellation.
+struct RatePreset {
     int order;
     double rs_from_hz;
-    uint32_t limit;
-    uint32_t cma_shift;
+    uint32_t main_tap;
+    uint32_t dfe_limit;
+    uint32_t dfe_cma_shift;
 };
-static const DfePreset kDfePreset[] = {
-    {16,  0.0, 0x20, 22},
-    {32,  0.0, 0x20, 22},
-    {64,  0.0, 0x20, 22},
-    {128, 0.0, 0x20, 22},
-    {256, 0.0, 0x20, 22},
+static const RatePreset kRatePreset[] = {
+    {16,  0.0,   10, 0x20, 4},
+    {16,  2.5e6, 4,  0x20, 4},
+    {32,  0.0,   10, 0x20, 6},
+    {32,  2.5e6, 4,  0x20, 6},
+    {64,  0.0,   10, 0x20, 8},
+    {64,  2.5e6, 4,  0x20, 8},
+    {128, 0.0,   10, 0x20, 10},
+    {128, 2.5e6, 4,  0x20, 10},
+    {256, 0.0,   10, 0x20, 14},
+    {256, 2.5e6, 10, 0x20, 16},
 };
 
-static const DfePreset &dfe_preset(int order, double rs_hz)
+static const RatePreset &rate_preset(int order, double rs_hz)
 {
-    const DfePreset *best = nullptr;
-    for (const DfePreset &row : kDfePreset)
+    const RatePreset *best = nullptr;
+    for (const RatePreset &row : kRatePreset)
         if (row.order == order && row.rs_from_hz <= rs_hz && (!best || row.rs_from_hz > best->rs_from_hz))
             best = &row;
     if (!best)
-        throw std::runtime_error("no DFE preset for " + std::to_string(order) + "-QAM");
+        throw std::runtime_error("no rate preset for " + std::to_string(order) + "-QAM");
     return *best;
 }
 
@@ -96,8 +101,6 @@ static const uint32_t kLock[5][4] = {
     {3840, 4352, 2584, 3254}, {4608, 5120, 2591, 3261}, {5376, 5888, 2727, 3432},
     {6144, 6656, 2668, 3359}, {6912, 7424, 2772, 3490}};
 
-// The FFE main tap leaves 12 half symbols ahead of it for precursor echoes.
-constexpr uint32_t kMainTap = 12;
 constexpr uint32_t kOffloadShift = 10;
 constexpr uint32_t kAgcShift = 10;
 constexpr uint32_t kTrackTimeout = 32;
@@ -113,9 +116,9 @@ ChannelConfig program_channel(const StimCase &stim, const StimChannel &channel, 
     const int code = qam_code(channel.qam);
     const double rolloff = read_rolloff(stim, channel);
     const int bank = rolloff > 0.0 ? bank_for(rolloff) : 0;
-    const DfePreset &dfe = dfe_preset(channel.qam, channel.rs_hz);
-    config.words[CFG_MODE] = (uint32_t)code | ((uint32_t)bank << 4) | (kMainTap << 8) | (dfe.limit << 16) |
-                             (dfe.cma_shift << 24);
+    const RatePreset &preset = rate_preset(channel.qam, channel.rs_hz);
+    config.words[CFG_MODE] = (uint32_t)code | ((uint32_t)bank << 4) | (preset.main_tap << 8) |
+                             (preset.dfe_limit << 16) | (preset.dfe_cma_shift << 24);
 
     // Timing NCO step in samples per half symbol, and the rate ratio
     const double step = channel.fs_hz / (2.0 * channel.rs_hz);

@@ -190,24 +190,15 @@ in CI and record their verdict without failing it.
   Second-order aids and a third-order loop in ACQUIRE were tried in the
   floating-point receiver and wandered before the equalizer converged. The
   freeze under 1 MBd FM is therefore untested.
-- At 256-QAM and 7 MBd no echo model locks, nor 256-QAM at 1 MBd with
-  CableLabs 2, nor 64-QAM at 7 MBd with the -13 dB reflection (`mer_cl1_ci`
-  to `mer_micro_ci`, `echo_sweep_ci`, `echo_sweep`). The DFE adapts in
-  ACQUIRE, but at the reset DFE_CMA_SHIFT of 22 its CMA update rounds to zero
-  (the model's DFE taps stay 0 through ACQUIRE on `cable_cl2`), so blind
-  acquisition still rests on the FFE, whose main tap at 12 leaves 1.5 symbols
-  behind it, while each failing channel has an echo more than two symbols
-  late. The presets of DFE_LIMIT and DFE_CMA_SHIFT are the reset values until
-  the floating-point receiver gives its own.
-- `ser256_ci` misses its lock bound on one channel: channel 1 locks after
-  18,433 symbols against 16,384, after two TRACK attempts that fell back to
-  ACQUIRE (model states), now that the DFE adapts from the first symbol of
-  TRACK. On the
-  model, a main tap of 6 locks every channel but 256-QAM at 7 MBd with
-  CableLabs 2, at a cost of about 0.7 dB of MER at 1 MBd. The
-  floating-point receiver fails on the same channels, so it gives no MER
-  reference there. The MER register of two locked channels reads 0.51 and
-  0.59 dB below the receiver, while their soft MER is within 0.46 dB.
+- At 256-QAM and 7 MBd only the CableLabs 1 echo model locks within its
+  bound (`mer_cl1_ci` to `mer_micro_ci`, model figures): CableLabs 2 locks
+  after 47,105 symbols, CableLabs 3 and the reflection never, the
+  micro-reflection after 59,393. The other 16 echo channels lock within
+  their bounds. The main tap of 10 that 256-QAM needs at 7 MBd to hold the
+  AWGN symbol error rate within 1 dB of theory and to lock the WARM
+  divergence case leaves only 3 symbols of FFE behind the main path. Main
+  tap 4 locks all five channels but loses 1.2 dB against theory on
+  `ser256_ci`, and main tap 8 locks three of them at 0.95 dB.
 - The 256-QAM channels fail their warm reacquisition after a dropout at
   +12% (`warm12`) and at 7 MBd in the long `dropout` case, where they relock
   through COLD. In `dropout` the 5.36 MBd channel at +12% first locks after
