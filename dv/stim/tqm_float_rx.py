@@ -29,7 +29,9 @@ TIMING_KI      = 4e-6
 TIMING_GEAR    = (0.5, 0.25) # proportional and integral factors once LMS starts
 AGC_MU         = 2e-4
 CMA_MU         = 1e-3
-CMA_SYMBOLS    = 6000
+# Reference runs: CMA length, long enough for 256-QAM on the echo models with
+# the step geared down as in ACQUIRE
+CMA_SYMBOLS    = 12000
 PHASE_START    = 3000       # carrier loop starts during CMA
 PHASE_KP       = 0.02       # carrier loop, radians per radian of phase error
 # The coarse mixer removes the known carrier offset in reference runs, so the
@@ -42,7 +44,7 @@ LMS_MU_FFE     = 5e-4
 LMS_MU_DFE     = 1e-3
 GEAR_SYMBOLS   = 3000       # LMS symbols before the step sizes drop
 GEAR_FACTOR    = 0.25
-WARMUP_SYMBOLS = 12000      # symbols ignored by MER and SER
+WARMUP_SYMBOLS = 15000      # symbols ignored by MER and SER
 LOSS_DB        = 0.5        # SER check allowance for adaptation noise
 
 # =============================================================================
@@ -99,15 +101,20 @@ WINDOW_KERNEL  = (1.0, -0.5, 0.25)  # odd kernel on the errors 1, 2 and 3 symbol
 # Equalizer presets
 # =============================================================================
 
-# Cold-start FFE main tap in T/2 samples from the newest, and the offload
-# shift, by symbol rate
-MAIN_TAP       = {1.0e6: 12, 7.0e6: 4}
+# Offload shift by symbol rate
 OFFLOAD_SHIFT  = {1.0e6: 14, 7.0e6: 16}
 
-# DFE under CMA: per-component tap limit in 1/256, and the step shift, so
-# that the DFE step is 2^-(shift+14) in grid units with the CMA error scale
-DFE_LIMIT      = {16: 32, 32: 32, 64: 32, 128: 32, 256: 32}
-DFE_CMA_SHIFT  = {16: 4, 32: 6, 64: 8, 128: 10, 256: 12}
+# Cold-start FFE main tap in T/2 samples from the newest, DFE tap limit under
+# CMA in 1/256 per component, and the DFE CMA step shift, so that the DFE step
+# is 2^-(shift+14) in grid units with the CMA error scale. A row applies from
+# its symbol rate up to the next row, as in the design's programming.
+RATE_PRESET = {
+    16:  ((0.0, 10, 32, 4),  (2.5e6, 4, 32, 4)),
+    32:  ((0.0, 10, 32, 6),  (2.5e6, 4, 32, 6)),
+    64:  ((0.0, 10, 32, 8),  (2.5e6, 4, 32, 8)),
+    128: ((0.0, 10, 32, 10), (2.5e6, 4, 32, 10)),
+    256: ((0.0, 10, 32, 14), (2.5e6, 10, 32, 16)),
+}
 
 # limit of the soft DFE line, the largest point radius in 1/16 grid unit
 LINE_LIMIT     = {16: 68, 32: 93, 64: 158, 128: 209, 256: 339}
@@ -509,6 +516,11 @@ def rate_preset(table, rs):
     return table[min(table, key=lambda rate: abs(np.log(rate / rs)))]
 
 
+def equalizer_preset(order, rs):
+    """Main tap, DFE limit and DFE CMA shift of the row that covers rs."""
+    return [row for row in RATE_PRESET[order] if row[0] <= rs][-1][1:]
+
+
 def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=None,
             jump_rule=None):
     """Demodulate one channel; returns soft symbols and decisions on the odd grid.
@@ -528,7 +540,8 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=
     mf_line = DelayLine(MF_TAPS)
     ffe_line = DelayLine(FFE_TAPS)
     dfe_line = DelayLine(DFE_TAPS)
-    main_tap = FFE_TAPS - 1 - rate_preset(MAIN_TAP, rs)
+    preset_tap, preset_limit, preset_shift = equalizer_preset(order, rs)
+    main_tap = FFE_TAPS - 1 - preset_tap
     offload_shift = rate_preset(OFFLOAD_SHIFT, rs)
     ffe = np.zeros(FFE_TAPS, dtype=complex)
     ffe[main_tap] = 1.0
@@ -536,8 +549,8 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=
 
     # DFE limits and CMA step in the receiver's unit-power scale
     line_limit = LINE_LIMIT[order] / 16.0 / slicer.scale
-    dfe_limit = DFE_LIMIT[order] / 256.0
-    dfe_cma_mu = 2.0 ** -(DFE_CMA_SHIFT[order] + 14) * slicer.scale ** 4
+    dfe_limit = preset_limit / 256.0
+    dfe_cma_mu = 2.0 ** -(preset_shift + 14) * slicer.scale ** 4
 
     timing_kp, timing_ki = TIMING_KP, TIMING_KI
     time = 2.0
@@ -746,7 +759,8 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=
             if feedback:
                 dfe -= mu_dfe * error * back.conjugate()
         elif not acquire or cma:
-            gear = CMA_GEAR if acquire and timer >= CMA_GEAR_SYMBOLS else 1.0
+            cma_time = timer if acquire else symbol
+            gear = CMA_GEAR if cma_time >= CMA_GEAR_SYMBOLS else 1.0
             cma_error = z * (abs(z) ** 2 - slicer.r2)
             ffe -= gear * CMA_MU * cma_error * line.conjugate()
             if feedback:
