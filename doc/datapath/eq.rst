@@ -361,9 +361,8 @@ CMA step does. For 256-QAM at 7 MBd the shift of 16 keeps every lock of the
 flat-channel tests within its bound, where 12 to 15 each delay one of them
 beyond it. A tap limit of 64 in place of 32 changed no lock time.
 
-The floating-point receiver uses these presets with an LMS FFE step of
-5 10^-4, a quarter of the design's, because at 2 10^-3 its TRACK lost the
-256-QAM eye that CMA had opened on the echo models.
+The floating-point receiver uses these presets and the normalized steps
+above.
 
 Lane Schedule
 ~~~~~~~~~~~~~

@@ -38,9 +38,7 @@ PHASE_KP       = 0.02       # carrier loop, radians per radian of phase error
 # carrier loop is proportional only. An integrator here wandered off at 256-QAM
 # when LMS started from the CMA output.
 PHASE_KI       = 0.0
-# At 2e-3 the LMS of TRACK pulled a CMA-converged 256-QAM equalizer down from
-# the 24 dB of the hand-over and timed out on the echo cases.
-LMS_MU_FFE     = 5e-4
+LMS_MU_FFE     = 2e-3
 LMS_MU_DFE     = 1e-3
 GEAR_SYMBOLS   = 3000       # LMS symbols before the step sizes drop
 GEAR_FACTOR    = 0.25

@@ -196,7 +196,7 @@ in CI and record their verdict without failing it.
   micro-reflection after 59,393. The other 16 echo channels lock within
   their bounds. The main tap of 10 that 256-QAM needs at 7 MBd to hold the
   AWGN symbol error rate within 1 dB of theory and to lock the WARM
-  divergence case leaves only 3 symbols of FFE behind the main path. Main
+  divergence case leaves only 2.5 symbols of FFE behind the main path. Main
   tap 4 locks all five channels but loses 1.2 dB against theory on
   `ser256_ci`, and main tap 8 locks three of them at 0.95 dB.
 - The 256-QAM channels fail their warm reacquisition after a dropout at
