@@ -335,23 +335,24 @@ The settings are listed in the table below.
 
    * - Setting
      - Value
-   * - FFE main tap at cold start
-     - 12 T/2 samples behind the newest
+   * - FFE main tap, DFE limit and DFE CMA step
+     - presets of the equalizer chapter
    * - Timing loop
      - Kp 4e-3, Ki 4e-6 (symbols per unit error), halved and quartered at LMS
        start
    * - AGC step
      - 2e-4
    * - CMA
-     - symbols 0 to 5,999, step 1e-3, on the FFE output before derotation
+     - symbols 0 to 11,999, step 1e-3 quartered from symbol 4,096, on the
+       equalizer output before derotation
    * - Carrier loop
      - from symbol 3,000, decision directed on Im(y conj(a)) / \|a\|²,
        proportional gain 0.02
    * - LMS
-     - from symbol 6,000, FFE step 2e-3, DFE step 1e-3 from symbol 8,000,
-       both quartered at symbol 9,000
+     - from symbol 12,000, FFE step 2e-3, DFE step 1e-3, both quartered at
+       symbol 15,000
    * - Warm-up excluded from MER and SER
-     - 12,000 symbols
+     - 15,000 symbols
 
 The carrier loop starts at the phase given by the fourth power of the CMA
 output. Because the known carrier offset is removed ahead of the interpolator,
@@ -429,23 +430,23 @@ adds the 16 channels of its case.
    * - ``mer256`` channel 0
      - 2.86
      - 31.4
-     - 31.14
-     - 8 / 48,005
-     - 1.7e-4
+     - 30.94
+     - 9 / 45,005
+     - 2.0e-4
      - 1.05e-4
    * - ``mer256`` channel 1
      - 20
      - 31.4
-     - 31.21
-     - 8 / 48,007
-     - 1.7e-4
+     - 30.99
+     - 11 / 45,007
+     - 2.4e-4
      - 1.05e-4
    * - ``ser_qam16_2p86``
      - 2.86
      - 17.6
      -
-     - 147 / 128,079
-     - 1.15e-3
+     - 88 / 80,079
+     - 1.10e-3
      - 1.04e-3
    * - ``ser_qam16_20``
      - 20
@@ -458,8 +459,8 @@ adds the 16 channels of its case.
      - 2.86
      - 20.7
      -
-     - 161 / 128,080
-     - 1.26e-3
+     - 110 / 80,080
+     - 1.37e-3
      - 0.99e-3
    * - ``ser_qam32_20``
      - 20
@@ -472,8 +473,8 @@ adds the 16 channels of its case.
      - 2.86
      - 24.0
      -
-     - 147 / 128,078
-     - 1.15e-3
+     - 102 / 80,078
+     - 1.27e-3
      - 0.95e-3
    * - ``ser_qam64_20``
      - 20
@@ -486,8 +487,8 @@ adds the 16 channels of its case.
      - 2.86
      - 26.9
      -
-     - 166 / 128,080
-     - 1.30e-3
+     - 101 / 80,080
+     - 1.26e-3
      - 0.99e-3
    * - ``ser_qam128_20``
      - 20
@@ -500,8 +501,8 @@ adds the 16 channels of its case.
      - 2.86
      - 30.1
      -
-     - 171 / 128,078
-     - 1.34e-3
+     - 145 / 80,078
+     - 1.81e-3
      - 0.98e-3
    * - ``ser_qam256_20``
      - 20
@@ -512,8 +513,14 @@ adds the 16 channels of its case.
      - 0.98e-3
 
 All SER rows agree with theory within the 0.5 dB allowance. The measured rates
-lie 0.1 to 0.3 dB from theory, which is the adaptation noise of the equalizer
-and the timing jitter of the Gardner loop.
+lie up to 0.3 dB from theory, which is the adaptation noise of the equalizer
+and the timing jitter of the Gardner loop, except 256-QAM at Fs/Rs 2.86, whose
+rate lies 0.43 dB from theory because main tap 10 leaves fewer FFE taps ahead
+of the main path than main tap 12. The rows at Fs/Rs 2.86 and the ``mer256``
+rows were measured with the presets of the equalizer chapter, by running
+``tqm_float_rx.py`` on the case folders that ``make top-ser16_ci`` and its
+companions write. The rows at Fs/Rs 20 are from the
+earlier main tap of 12 with the blind DFE at rest and have not been rerun.
 
 Of the impairment cases the receiver was run on the echo cases only, with a
 warm-up of 20,000 symbols as ``tqm_report.py`` runs it. The MER of each
@@ -528,40 +535,37 @@ channel over the remaining 40,000 symbols is given in the table below.
      - 256-QAM, 1 MBd
      - 64-QAM, 1 MBd
    * - ``cable_cl1``
-     - 23.00
-     - 30.97
-     - 31.16
-     - 31.23
+     - 30.80
+     - 31.00
+     - 30.96
+     - 31.22
    * - ``cable_cl2``
-     - 23.25
+     - 23.18
+     - 31.07
+     - 30.90
      - 31.08
-     - 23.03
-     - 31.11
    * - ``cable_cl3``
-     - 22.45
-     - 31.11
-     - 31.12
+     - 23.30
+     - 31.08
+     - 30.88
      - 31.15
    * - ``cable_refl``
-     - 22.55
-     - 15.27
-     - 30.98
-     - 31.07
+     - 22.31
+     - 30.79
+     - 30.72
+     - 31.09
    * - ``cable_micro``
-     - 22.91
-     - 30.41
-     - 31.19
+     - 23.08
+     - 30.22
+     - 30.97
      - 31.20
 
-The receiver fails on every channel whose echo lies more than two symbols
-behind the main path at 256-QAM (300 ns is 2.1 symbols at 7 MBd and 2,500 ns
-is 2.5 symbols at 1 MBd), and on the -13 dB reflection at 64-QAM and 7 MBd.
-With the main tap 12 T/2 samples behind the newest, the 16-tap FFE spans
-only 1.5 symbols behind its main tap, so CMA alone cannot remove such an
-echo, and the decisions are too poor for LMS to take over at 6,000
-symbols. On those channels the
-receiver's MER is no reference, and a design MER within 0.5 dB of it says
-nothing about the design.
+The receiver converges on every channel but 256-QAM at 7 MBd under
+CableLabs 2, CableLabs 3, the reflection and the micro-reflection. There
+main tap 10 leaves 2.5 symbols of FFE behind the main path, and the blind
+DFE at DFE_CMA_SHIFT 16 does not learn the longer echoes within the 12,000
+CMA symbols. On those four channels the receiver's MER is no reference, and
+a design MER within 0.5 dB of it says nothing about the design.
 
 4 Reference Model and Harness
 =============================
@@ -856,13 +860,11 @@ the model beat for beat.
 ==============  ==============================================================
 Test            Target missed
 ==============  ==============================================================
-mer_cl1_ci      256-QAM at 7 MBd never locks (Section 4.6)
-mer_cl2_ci      256-QAM at 7 MBd and at 1 MBd never lock
+mer_cl2_ci      256-QAM at 7 MBd never locks (Section 4.6)
 mer_cl3_ci      256-QAM at 7 MBd never locks, and the MER register of 64-QAM
                 at 1 MBd reads 0.59 dB below the reference
-mer_refl_ci     256-QAM and 64-QAM at 7 MBd never lock
-mer_micro_ci    256-QAM at 7 MBd never locks, and the MER register of
-                256-QAM at 1 MBd reads 0.51 dB below the reference
+mer_refl_ci     256-QAM at 7 MBd never locks
+mer_micro_ci    256-QAM at 7 MBd never locks
 pullin_ci       the 256-QAM channel at -2 % never locks within the run of
                 50,000 symbols. The other 15 lock after 3,073 to 30,144
 fm_ci           the 1 MBd channel with FM never locks, so its MER pair has
@@ -903,16 +905,17 @@ The figures of the design on the CI cases are given below. Each SER case
 runs 16 channels of one constellation at Fs/Rs of 2.86 with 4,000 beats of
 settling, and every channel must reach LOCKED within the lock-time bound of
 the sequencer chapter. ``ser256_ci`` runs 21,000 symbols per channel so that
-its bound of 16,384 symbols fits, and the others 8,000.
+its bound of 16,384 symbols fits, ``ser128_ci`` 14,000 so that its latest
+lock at 9,217 leaves a measurement, and the others 8,000.
 
 ================  ========  =================  ==================  =========  ========
 Test              Locked    Latest lock        Errors / symbols    SER        Loss
 ================  ========  =================  ==================  =========  ========
-ser16_ci          16 / 16   3,073              95 / 63,988         1.48e-3    0.26 dB
-ser32_ci          16 / 16   4,097              95 / 63,891         1.49e-3    0.29 dB
-ser64_ci          16 / 16   6,145              80 / 61,552         1.30e-3    0.22 dB
-ser128_ci         16 / 16   4,097              87 / 63,794         1.36e-3    0.22 dB
-ser256_ci         16 / 16   7,169              505 / 237,136       2.13e-3    0.56 dB
+ser16_ci          16 / 16   3,073              93 / 63,988         1.45e-3    0.24 dB
+ser32_ci          16 / 16   4,097              101 / 63,794        1.58e-3    0.34 dB
+ser64_ci          16 / 16   5,121              82 / 62,576         1.31e-3    0.22 dB
+ser128_ci         16 / 16   9,217              252 / 154,474       1.63e-3    0.35 dB
+ser256_ci         16 / 16   11,265             625 / 235,282       2.66e-3    0.73 dB
 ================  ========  =================  ==================  =========  ========
 
 The loss is the implementation loss against theory, which the SER check
@@ -945,38 +948,44 @@ Section 3.3.
 =============  ===  ====  =====  ======  ========  =========  ==========
 Test           Ch   QAM   Rate   Lock    MER reg   MER soft   Reference
 =============  ===  ====  =====  ======  ========  =========  ==========
-mer_cl1_ci     0    256   7      never   23.67     \-         23.00
-mer_cl1_ci     1    64    7      4,097   30.62     30.75      30.97
-mer_cl1_ci     2    256   1      13,313  31.04     30.83      31.16
-mer_cl1_ci     3    64    1      3,073   30.98     30.95      31.23
-mer_cl2_ci     0    256   7      never   23.53     \-         23.25
-mer_cl2_ci     1    64    7      6,145   30.86     30.71      31.08
-mer_cl2_ci     2    256   1      never   23.62     \-         23.03
-mer_cl2_ci     3    64    1      6,145   30.86     30.89      31.11
-mer_cl3_ci     0    256   7      never   23.40     \-         22.45
-mer_cl3_ci     1    64    7      5,121   30.80     30.76      31.11
-mer_cl3_ci     2    256   1      5,121   30.98     30.77      31.12
-mer_cl3_ci     3    64    1      3,073   30.56     30.84      31.15
-mer_refl_ci    0    256   7      never   22.07     \-         22.55
-mer_refl_ci    1    64    7      never   17.28     \-         15.27
-mer_refl_ci    2    256   1      6,145   30.62     30.53      30.98
-mer_refl_ci    3    64    1      4,097   30.80     30.84      31.07
-mer_micro_ci   0    256   7      never   23.58     \-         22.91
-mer_micro_ci   1    64    7      6,145   30.02     29.95      30.41
-mer_micro_ci   2    256   1      6,145   30.68     30.84      31.19
-mer_micro_ci   3    64    1      3,073   31.37     31.00      31.20
+mer_cl1_ci     0    256   7      4,097   30.62     30.55      30.80
+mer_cl1_ci     1    64    7      3,073   30.68     30.78      31.00
+mer_cl1_ci     2    256   1      5,121   31.04     30.70      30.96
+mer_cl1_ci     3    64    1      3,073   31.05     30.95      31.22
+mer_cl2_ci     0    256   7      never   23.36     \-         23.18
+mer_cl2_ci     1    64    7      3,073   30.86     30.72      31.07
+mer_cl2_ci     2    256   1      6,145   30.62     30.60      30.90
+mer_cl2_ci     3    64    1      3,073   30.86     30.88      31.08
+mer_cl3_ci     0    256   7      never   23.62     \-         23.30
+mer_cl3_ci     1    64    7      3,073   30.80     30.74      31.08
+mer_cl3_ci     2    256   1      10,241  30.86     30.54      30.88
+mer_cl3_ci     3    64    1      4,097   30.56     30.84      31.15
+mer_refl_ci    0    256   7      never   23.06     \-         22.31
+mer_refl_ci    1    64    7      3,073   30.62     30.55      30.79
+mer_refl_ci    2    256   1      7,169   30.50     30.40      30.72
+mer_refl_ci    3    64    1      3,073   30.86     30.87      31.09
+mer_micro_ci   0    256   7      never   23.81     \-         23.08
+mer_micro_ci   1    64    7      3,073   29.88     29.84      30.22
+mer_micro_ci   2    256   1      5,121   30.62     30.69      30.97
+mer_micro_ci   3    64    1      3,073   31.40     31.01      31.20
 =============  ===  ====  =====  ======  ========  =========  ==========
 
-The table above was measured with MAIN_TAP 12 and the blind DFE at rest,
-before the presets of the equalizer chapter. With those presets the model
-(``model_run`` of ``harness.mk`` with ``--settle 16384``) locks 16 of the 20
-channels within their bounds. The four that miss are 256-QAM at 7 MBd under
-CableLabs 2 (47,105 symbols), CableLabs 3 and the reflection (never) and the
-micro-reflection (59,393). Every 64-QAM channel locks by 4,097 symbols and
-every 256-QAM channel at 1 MBd by 10,241. The soft-output MER of the locked
-channels is 29.97 to 30.97 dB. The floating-point reference of these
-presets was not rerun, so the MER columns above are those of the earlier
-presets.
+Sixteen of the 20 channels lock within their bounds, every 64-QAM channel
+by 4,097 symbols and every 256-QAM channel at 1 MBd by 10,241. The four
+256-QAM channels at 7 MBd under CableLabs 2, CableLabs 3, the reflection and
+the micro-reflection never lock within the 30,000 symbols of the CI run. On
+the model (``model_run`` of ``harness.mk`` with ``--settle 16384``) over the
+whole case, CableLabs 2 locks after 47,105 symbols, the micro-reflection
+after 59,393, and the other two never. The MER register of channel 3 of
+``mer_cl3_ci`` reads 0.59 dB below the reference, one window at the end of
+the run, while its soft MER is 0.31 dB below. Every other locked channel is
+within 0.5 dB on both. ``mer_cl1_ci`` meets every target and is in group ci.
+
+With main tap 4 at 256-QAM and 7 MBd the model locks all 20 channels, and
+with main tap 8 and DFE_CMA_SHIFT 13 it locks 256-QAM at 7 MBd under
+CableLabs 1 to 3. Both miss flat-channel targets, as the Step-Size Presets
+section of the equalizer chapter gives. The long tests ``mer_cl1`` to
+``mer_micro`` were not rerun with these presets.
 
 5 Test Plan and Coverage
 ========================
@@ -1261,7 +1270,7 @@ fm_impulse1_ci     known  the same at 1 MBd with a 5 us burst. Neither
                           channel leaves ACQUIRE under the FM.
 diverge_acq_ci     ci     ``diverge`` over 1,050 symbols, every step shift
                           0, divergence from ACQUIRE
-diverge_track_ci   ci     ``diverge`` over 3,850 symbols, FFE step shift 0,
+diverge_track_ci   ci     ``diverge`` over 4,900 symbols, FFE step shift 0,
                           divergence from TRACK, never LOCKED
 diverge_lock_ci    ci     64-QAM channel of ``diverge``, FFE step shift 0,
                           lock MER of 10 dB and LOSS_ERR at 0xFFFF, so
@@ -1272,7 +1281,7 @@ diverge_warm_ci    ci     ``diverge_warm``, 256-QAM at 1 and 7 MBd, 10 us
                           8 dB stronger, AGC shift 12 and impulse detection
                           off (IMP_SHIFT 15), divergence of the CMA cost
                           from WARM while the restored coefficients are held
-timeout_cold_ci    ci     ``diverge`` over 3,850 symbols, TRACK_TIMEOUT 2
+timeout_cold_ci    ci     ``diverge`` over 4,900 symbols, TRACK_TIMEOUT 2
                           (512 symbols), TRACK to COLD without divergence,
                           never LOCKED
 dfe_runaway_ci     ci     the 64-QAM channels of ``cable_cl1`` at 7 and

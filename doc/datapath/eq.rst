@@ -336,30 +336,37 @@ receiver.
 M      Rate       main_tap     dfe_limit    dfe_cma_shift
 =====  =========  ===========  ===========  ===============
 16     < 2.5 MBd  10           32 (0.125)   4
-16     >= 2.5     4            32 (0.125)   4
+16     >= 2.5 MBd 4            32 (0.125)   4
 32     < 2.5 MBd  10           32 (0.125)   6
-32     >= 2.5     4            32 (0.125)   6
+32     >= 2.5 MBd 4            32 (0.125)   6
 64     < 2.5 MBd  10           32 (0.125)   8
-64     >= 2.5     4            32 (0.125)   8
+64     >= 2.5 MBd 4            32 (0.125)   8
 128    < 2.5 MBd  10           32 (0.125)   10
-128    >= 2.5     4            32 (0.125)   10
+128    >= 2.5 MBd 4            32 (0.125)   10
 256    < 2.5 MBd  10           32 (0.125)   14
-256    >= 2.5     10           32 (0.125)   16
+256    >= 2.5 MBd 10           32 (0.125)   16
 =====  =========  ===========  ===========  ===============
 
 At 7 MBd a main tap of 4 leaves 5.5 symbols of FFE behind the main path, so
 CMA can remove echoes of several symbols before the DFE has learned them.
 At 1 MBd an echo of the same delay spans fewer symbols, and main tap 10
-costs about 0.1 dB of MER against 12 while it locks 256-QAM under every echo
-model of the tests. A late main tap gives the best MER on a flat channel,
-and at 256-QAM and 7 MBd the symbol error rate on AWGN sets the choice. Main
-tap 10 keeps the loss against theory near 0.7 dB, where tap 8 gives 0.95 dB
-and taps 4 and 6 more than 1 dB, and with a DFE shift of 16 only taps 10 and 12
-reach LOCKED within the 6,600 symbols of the WARM divergence case. An odd main tap never locked
-at 7 MBd. The DFE step doubles with every second constellation step, as the
-CMA step does. For 256-QAM at 7 MBd the shift of 16 keeps every lock of the
-flat-channel tests within its bound, where 12 to 15 each delay one of them
-beyond it. A tap limit of 64 in place of 32 changed no lock time.
+locks 256-QAM under every echo model of the tests at about 0.1 dB of MER
+below main tap 12.
+
+A late main tap gives the best MER on a flat channel, so at 256-QAM and
+7 MBd the symbol error rate on AWGN sets the choice. Main tap 10 keeps the
+loss against theory near 0.7 dB, where main tap 8 gives 0.95 dB and main
+taps 4 and 6 more than 1 dB. With a DFE shift of 16 only main taps 10 and 12
+reach LOCKED within the 6,600 symbols of the WARM divergence case. An odd
+main tap never locked at 7 MBd.
+
+The DFE CMA shift rises by 2 from one constellation to the next, as the CMA
+shift does. At 256-QAM and 1 MBd a shift of 14 locked every echo model. At
+256-QAM and 7 MBd the shift of 16 keeps every lock of the flat-channel tests
+within its bound, where 12 to 15 each delay one of them beyond it. A tap
+limit of 64 in place of 32 changed no lock time. The figures of this
+section were measured on the model with the ``model_run`` target of the
+top-level test makefile.
 
 The floating-point receiver uses these presets and the normalized steps
 above.

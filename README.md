@@ -108,14 +108,14 @@ at revision 2ed81ec and was not rerun on them since.
 | --- | --- | --- | --- |
 | MER, 256-QAM, 31.4 dB Es/N0, 7 MBd at 20 Msps | within 0.5 dB of the floating-point receiver (31.15 dB) | 30.86 dB (MER register), 30.74 dB (soft outputs) over 4,999 locked symbols | `make test` (`mer256_ci`) |
 | MER, 256-QAM, 31.4 dB, 1 MBd at 20 Msps (0e8ee3e) | within 0.5 dB of the floating-point receiver (31.22 dB) | 30.91 dB (register), 30.84 dB (soft) over 40,007 locked symbols | `make test-top-long` (`mer256`) |
-| SER on AWGN, Fs/Rs 2.86, 16 channels each | agrees with theory | SER and implementation loss: 16-QAM 1.48e-3 (0.26 dB), 32-QAM 1.49e-3 (0.29 dB), 64-QAM 1.30e-3 (0.22 dB), 128-QAM 1.36e-3 (0.22 dB), 256-QAM at 30.1 dB 2.13e-3 (0.56 dB), each inside the 99% band of theory with the 1 dB allowance of the check | `make test` (`ser16_ci` to `ser256_ci`) |
+| SER on AWGN, Fs/Rs 2.86, 16 channels each | agrees with theory | SER and implementation loss: 16-QAM 1.45e-3 (0.24 dB), 32-QAM 1.58e-3 (0.34 dB), 64-QAM 1.31e-3 (0.22 dB), 128-QAM 1.63e-3 (0.35 dB), 256-QAM at 30.1 dB 2.66e-3 (0.73 dB), each inside the 99% band of theory with the 1 dB allowance of the check | `make test` (`ser16_ci` to `ser256_ci`) |
 | SER on AWGN, Fs/Rs 2.86 and 20, 160,000 symbols per mode (0e8ee3e) | agrees with theory | at 2.86: 1.43e-3 (0.23 dB), 1.40e-3 (0.25 dB), 1.28e-3 (0.21 dB), 1.46e-3 (0.27 dB), 1.81e-3 (0.44 dB) for 16 to 256-QAM; at 20: 1.45e-3 (0.24 dB), 1.46e-3 (0.28 dB), 1.32e-3 (0.23 dB), 1.62e-3 (0.35 dB), 1.82e-3 (0.44 dB), each inside the 99% band | `make test-top-long` (`ser16_2p86` to `ser256_20`) |
 | Lock from a cold start on AWGN at zero offset | every channel within the bound of the sequencer chapter (8,192, 8,192, 12,288, 12,288 and 16,384 symbols for 16 to 256-QAM) | 80 of 80 channels in CI, at most 3,073, 4,097, 6,145, 4,097 and 7,169 symbols | `make test` |
 | LMS lock, carrier at +-2.5% and +-5% of Rs, all five constellations, 1 and 7 MBd | within 100,000 symbols | 26 of 40 channels, at 8,193 to 56,323 symbols: 16-QAM 8 of 8, 32-QAM 4 of 8 (+-5% only), 64-QAM 8 of 8, 128-QAM 0 of 8, 256-QAM 6 of 8 (+2.5% at 7 MBd and -5% at 1 MBd not locked after 110,000). Design and model agreed on all 4,400,273 beats | `make test-top-long`, `make model-long` (`pullin5_all_7n`, `_7p`, `_1n`, `_1p`) |
 | LMS lock, carrier at +-18% of Rs, all five constellations, 1 and 7 MBd | within 400,000 symbols | 11 of 20 channels, at 37,000 to 314,356 symbols: 16-QAM 4 of 4, 64-QAM 4 of 4, 256-QAM 3 of 4 (+18% at 7 MBd not locked after 420,000), 32 and 128-QAM 0 of 4. Lock times from the model; design and model agreed on every beat of 17 channels over the whole case and of the three other channels over their first 100,000 symbols | `make model-long`, `make test-top-long` (`pullin18_all_7`, `pullin18_all_1`) |
 | LMS lock, 64 and 256-QAM at +-2.5% and +-5% and at +-18% (0e8ee3e) | within 100,000 and 400,000 symbols | 14 of 16 and 15 of 16 channels | `make test-top-long` (`pullin5`, `pullin18`) |
 | MER cost of 100 kHz peak-to-peak 120 Hz FM, 256-QAM, 31.4 dB | at most 1 dB | 7 MBd: 0.31 dB from the MER register (30.73 against 31.04 dB), none from the soft outputs (30.84 against 30.79 dB over 100,006 symbols). 1 MBd: the channel with FM does not lock. Model of this revision | `make model-long` (`fm100k_7mbd`, `fm100k_1mbd`) |
-| Lock and MER on the five echo models of "Performance of a 256-QAM Demodulator/Equalizer in a Cable Environment" (Section 3.8.5), 64 and 256-QAM at 7 and 1 MBd, 31.4 dB | every channel within its lock bound, MER within 0.5 dB of the floating-point receiver | 13 of 20 channels lock, at 3,073 to 13,313 symbols, with soft MER 0.20 to 0.46 dB below the receiver. Never locked: 256-QAM at 7 MBd on every model, 64-QAM at 7 MBd with the strong reflection, 256-QAM at 1 MBd with CableLabs 2. The MER register of two locked channels reads 0.51 and 0.59 dB below the receiver | `make test` (`mer_cl1_ci` to `mer_micro_ci`, group known), `make test-top-long` (`mer_cl1` to `mer_micro`) |
+| Lock and MER on the five echo models of "Performance of a 256-QAM Demodulator/Equalizer in a Cable Environment" (Section 3.8.5), 64 and 256-QAM at 7 and 1 MBd, 31.4 dB | every channel within its lock bound, MER within 0.5 dB of the floating-point receiver | 16 of 20 channels lock, at 3,073 to 10,241 symbols, with soft MER 0.19 to 0.38 dB below the receiver. Never locked within the run: 256-QAM at 7 MBd with CableLabs 2, CableLabs 3, the reflection and the micro-reflection. The MER register of 64-QAM at 1 MBd with CableLabs 3 reads 0.59 dB below the receiver | `make test` (`mer_cl1_ci` in group ci, `mer_cl2_ci` to `mer_micro_ci` in group known) |
 | CableLabs 2 echo with the sweep, +-5% at 7 MBd | within 100,000 symbols | 64-QAM at 19,592 and 30,885 symbols; 256-QAM not locked after 110,000 | `make test` (`echo_sweep_ci`, group known), `make test-top-long` (`echo_sweep`) |
 | Impulse bursts of 1 to 40 us at 20 dB while LOCKED | ridden through, erasures flagged | `impulse_ci` and `fm_impulse7_ci` (a 40 us burst at the steepest slope of 100 kHz FM at 7 MBd) stay LOCKED with every burst symbol flagged | `make test` (`impulse_ci`, `fm_impulse7_ci`) |
 | 10 us dropout, new phase and timing | loss within 2,048 symbols, warm relock within 20,000 | `dropout_ci`: loss 0, 17 and -1 symbols from the dropout, LOCKED again through WARM after 2,394, 2,377 and 2,395 symbols. Long `dropout`: 64-QAM at 1 MBd loss after 22, WARM relock after 1,588; 256-QAM at 7 MBd relocks through COLD after 5,827; the 5.36 MBd channel at +12% first locks after 39,937 symbols, beyond its bound | `make test` (`dropout_ci`), `make test-top-long` (`dropout`) |
@@ -191,14 +191,19 @@ in CI and record their verdict without failing it.
   floating-point receiver and wandered before the equalizer converged. The
   freeze under 1 MBd FM is therefore untested.
 - At 256-QAM and 7 MBd only the CableLabs 1 echo model locks within its
-  bound (`mer_cl1_ci` to `mer_micro_ci`, model figures): CableLabs 2 locks
-  after 47,105 symbols, CableLabs 3 and the reflection never, the
-  micro-reflection after 59,393. The other 16 echo channels lock within
-  their bounds. The main tap of 10 that 256-QAM needs at 7 MBd to hold the
-  AWGN symbol error rate within 1 dB of theory and to lock the WARM
-  divergence case leaves only 2.5 symbols of FFE behind the main path. Main
-  tap 4 locks all five channels but loses 1.2 dB against theory on
-  `ser256_ci`, and main tap 8 locks three of them at 0.95 dB.
+  bound. CableLabs 2, CableLabs 3, the reflection and the micro-reflection
+  never lock within the 30,000 symbols of `mer_cl2_ci` to `mer_micro_ci`
+  (on the model over 60,000 symbols CableLabs 2 locks after 47,105 and the
+  micro-reflection after 59,393). The floating-point receiver fails on the
+  same four channels. The other 16 echo channels lock within their bounds.
+  The main tap of 10 that 256-QAM needs at 7 MBd to hold the AWGN symbol
+  error rate well within 1 dB of theory and to lock the WARM divergence
+  case leaves only 2.5 symbols of FFE behind the main path. On the model,
+  main tap 4 locks all five channels but loses 1.2 dB against theory on
+  `ser256_ci`, and main tap 8 locks three of them at 0.95 dB and misses
+  `diverge_warm_ci`. In `mer_cl3_ci` the MER register of 64-QAM at 1 MBd
+  also reads 0.59 dB below the receiver, one window at the end of the run,
+  while its soft MER is 0.31 dB below.
 - The 256-QAM channels fail their warm reacquisition after a dropout at
   +12% (`warm12`) and at 7 MBd in the long `dropout` case, where they relock
   through COLD. In `dropout` the 5.36 MBd channel at +12% first locks after
