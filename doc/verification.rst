@@ -860,6 +860,8 @@ the model beat for beat.
 ==============  ==============================================================
 Test            Target missed
 ==============  ==============================================================
+mer256_ci       the soft-output MER reads 0.51 dB below the reference
+                over the 4,999 beats after symbol 5,000 (Section 4.5)
 mer_cl2_ci      256-QAM at 7 MBd never locks (Section 4.6)
 mer_cl3_ci      256-QAM at 7 MBd never locks, and the MER register of 64-QAM
                 at 1 MBd reads 0.59 dB below the reference
@@ -920,8 +922,9 @@ ser256_ci         16 / 16   11,265             625 / 235,282       2.66e-3    0.
 
 The loss is the implementation loss against theory, which the SER check
 allows up to 1 dB. On ``mer256_ci`` channel 0 (7 MBd) locked after 3,073
-symbols and read 30.86 dB in the MER register and 30.74 dB from the soft
-outputs over 4,999 beats, against 31.15 dB of the floating-point receiver.
+symbols and read 30.56 dB in the MER register and 30.45 dB from the soft
+outputs over 4,999 beats, against 30.96 dB of the floating-point receiver,
+so the test misses its target by 0.01 dB and is in group known.
 
 ``make model-long`` runs the long recovery cases on the model alone, with
 the sweep on for the pull-in and echo cases and off for ``pullin_cross``. The model matches the design beat for

@@ -106,7 +106,7 @@ at revision 2ed81ec and was not rerun on them since.
 
 | Figure | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
-| MER, 256-QAM, 31.4 dB Es/N0, 7 MBd at 20 Msps | within 0.5 dB of the floating-point receiver (31.15 dB) | 30.86 dB (MER register), 30.74 dB (soft outputs) over 4,999 locked symbols | `make test` (`mer256_ci`) |
+| MER, 256-QAM, 31.4 dB Es/N0, 7 MBd at 20 Msps | within 0.5 dB of the floating-point receiver (30.96 dB) | 30.56 dB (MER register), 30.45 dB (soft outputs) over 4,999 locked symbols, 0.01 dB short on the soft outputs | `make test` (`mer256_ci`, group known) |
 | MER, 256-QAM, 31.4 dB, 1 MBd at 20 Msps (0e8ee3e) | within 0.5 dB of the floating-point receiver (31.22 dB) | 30.91 dB (register), 30.84 dB (soft) over 40,007 locked symbols | `make test-top-long` (`mer256`) |
 | SER on AWGN, Fs/Rs 2.86, 16 channels each | agrees with theory | SER and implementation loss: 16-QAM 1.45e-3 (0.24 dB), 32-QAM 1.58e-3 (0.34 dB), 64-QAM 1.31e-3 (0.22 dB), 128-QAM 1.63e-3 (0.35 dB), 256-QAM at 30.1 dB 2.66e-3 (0.73 dB), each inside the 99% band of theory with the 1 dB allowance of the check | `make test` (`ser16_ci` to `ser256_ci`) |
 | SER on AWGN, Fs/Rs 2.86 and 20, 160,000 symbols per mode (0e8ee3e) | agrees with theory | at 2.86: 1.43e-3 (0.23 dB), 1.40e-3 (0.25 dB), 1.28e-3 (0.21 dB), 1.46e-3 (0.27 dB), 1.81e-3 (0.44 dB) for 16 to 256-QAM; at 20: 1.45e-3 (0.24 dB), 1.46e-3 (0.28 dB), 1.32e-3 (0.23 dB), 1.62e-3 (0.35 dB), 1.82e-3 (0.44 dB), each inside the 99% band | `make test-top-long` (`ser16_2p86` to `ser256_20`) |
@@ -204,6 +204,17 @@ in CI and record their verdict without failing it.
   `diverge_warm_ci`. In `mer_cl3_ci` the MER register of 64-QAM at 1 MBd
   also reads 0.59 dB below the receiver, one window at the end of the run,
   while its soft MER is 0.31 dB below.
+- `mer256_ci` misses its MER target by 0.01 dB: channel 0 (7 MBd) reads
+  30.56 dB in the MER register and 30.45 dB from the soft outputs over the
+  4,999 beats after symbol 5,000, against 30.96 dB of the floating-point
+  receiver. The test measures 1,900 symbols after the lock at 3,073, while
+  the equalizer is still converging under the LMS step, and the receiver's
+  reference covers 40,000 symbols after a warm-up of 20,000. Over the whole
+  case the model reads 30.73 dB from the soft outputs. The reference rose
+  from 30.71 dB when the receiver took the design's LMS FFE step of 2e-3
+  in place of 5e-4. A larger LMS step (shifts 13 and 5 at 256-QAM) lifted
+  the CI figure to 30.70 dB on the model but delayed the 256-QAM locks at
+  1 MBd beyond their bound in `cold_early_ci` and on two echo models.
 - The 256-QAM channels fail their warm reacquisition after a dropout at
   +12% (`warm12`) and at 7 MBd in the long `dropout` case, where they relock
   through COLD. In `dropout` the 5.36 MBd channel at +12% first locks after
