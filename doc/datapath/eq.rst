@@ -344,7 +344,7 @@ M      Rate       main_tap     dfe_limit    dfe_cma_shift
 128    < 2.5 MBd  10           32 (0.125)   10
 128    >= 2.5 MBd 4            32 (0.125)   10
 256    < 2.5 MBd  10           32 (0.125)   14
-256    >= 2.5 MBd 10           32 (0.125)   16
+256    >= 2.5 MBd 12           32 (0.125)   16
 =====  =========  ===========  ===========  ===============
 
 At 7 MBd a main tap of 4 leaves 5.5 symbols of FFE behind the main path, so
@@ -354,11 +354,15 @@ locks 256-QAM under every echo model of the tests at about 0.1 dB of MER
 below main tap 12.
 
 A late main tap gives the best MER on a flat channel, so at 256-QAM and
-7 MBd the symbol error rate on AWGN sets the choice. Main tap 10 keeps the
-loss against theory near 0.7 dB, where main tap 8 gives 0.95 dB and main
-taps 4 and 6 more than 1 dB. With a DFE shift of 16 only main taps 10 and 12
-reach LOCKED within the 6,600 symbols of the WARM divergence case. An odd
-main tap never locked at 7 MBd.
+7 MBd the MER and the symbol error rate on AWGN set the choice. On the model,
+main tap 12 gives 30.81 dB of soft MER on the 256-QAM MER case against
+30.66 dB at main tap 10, and a mean symbol error rate of 2.0e-3 on the
+16 channels of the 256-QAM SER case against 2.7e-3 at main tap 10. Main
+taps 8, 6 and 4 lose more still against theory. Main tap 10 locks 256-QAM at 7 MBd
+under CableLabs 1 after 4,097 symbols where main tap 12 needs 36,865, but
+it misses the MER target of the flat channel, so 12 is kept. With a DFE
+shift of 16 only main taps 10 and 12 reach LOCKED within the 6,600 symbols
+of the WARM divergence case. An odd main tap never locked at 7 MBd.
 
 The DFE CMA shift rises by 2 from one constellation to the next, as the CMA
 shift does. At 256-QAM and 1 MBd a shift of 14 locked every echo model. At

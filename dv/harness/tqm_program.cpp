@@ -82,7 +82,7 @@ static const RatePreset kRatePreset[] = {
     {128, 0.0,   10, 0x20, 10},
     {128, 2.5e6, 4,  0x20, 10},
     {256, 0.0,   10, 0x20, 14},
-    {256, 2.5e6, 10, 0x20, 16},
+    {256, 2.5e6, 12, 0x20, 16},
 };
 
 static const RatePreset &rate_preset(int order, double rs_hz)
