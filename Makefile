@@ -216,8 +216,8 @@ SYNTH_UNITS := tqm_reg tqm_ctx tqm_car_mix tqm_tim tqm_agc tqm_eq tqm_car tqm_sl
 # sets, which for the context store are the segment widths of the unit packages.
 # Its interface ports still take the default width of their interface, so
 # such a unit is narrower than the one in the design.
-UNIT_PARAMETERS_tqm_ctx := TimW=120 LineW=736 AgcW=147 EqW=127 EqLineW=752 \
-                           CoefRowW=1920 CarW=600 SlcW=86 SupW=54
+UNIT_PARAMETERS_tqm_ctx := TimW=120 LineW=736 AgcW=147 EqW=105 EqLineW=992 \
+                           CoefRowW=1920 CarW=751 SlcW=86 SupW=54
 
 synth-area:
 	@$(MAKE) --no-print-directory synth SYNTH_DIR=build/synth_area SYNTH_KEEP="$(SYNTH_UNITS)"
