@@ -41,9 +41,9 @@ The table lists what the RTL contains.
 | AXI4-Stream input, 12-bit I/Q with a 4-bit channel tag, never stalled | built |
 | 16 channel contexts, slot scheduler with the issue spacing rule, context isolation by construction | built |
 | Coarse mixer on the read side of the sample buffer, cubic Farrow interpolator, 24-tap T/2 root-raised-cosine matched filter with four banks, Gardner detector, PI loop with acquisition and tracking gains, 32-bit NCO | built |
-| Digital AGC after the matched filter, impulse and signal-loss detection ahead of it, band-edge power averages, reseed after the longest freeze | built |
-| 16-tap T/2 FFE and 24-tap DFE on 24 shared complex MAC lanes, CMA then LMS with a fine step near lock, saturating coefficients, live and saved rows, tap energy | built |
-| Carrier loop with the fourth-power frequency detector, decision-directed phase tracking, third-order tracking in LOCKED and WARM, 24-bit DCO that coasts on a smoothed slope during a freeze, frequency offload into the coarse mixer, saved and restored frequency | built |
+| Digital AGC after the matched filter, impulse detection on the larger power of the interpolant pair ahead of it, signal-loss detection, band-edge power averages, reseed of the power references after the longest freeze | built; the gain itself is not reseeded after a level step (see Known Issues) |
+| 16-tap T/2 FFE and 24-tap DFE on 24 shared complex MAC lanes, both ahead of the derotator. The DFE runs blind in ACQUIRE on the equalizer output limited to the constellation's largest radius, with a programmable tap limit, and on the decision rotated back from the hand-over on. CMA then LMS with a fine step near lock, saturating coefficients, live and saved rows, tap energy, main tap and DFE presets per constellation and symbol rate | built |
+| Carrier loop with the fourth-power frequency detector, decision-directed phase tracking, third-order tracking in LOCKED and WARM, 24-bit DCO that coasts through a freeze on double averages of its frequency and of its slope settled before the burst, frequency offload into the coarse mixer, saved and restored frequency | built |
 | Sweep of the coarse frequency over +-16% in 4% steps, with skip bits and dwell expiry through COLD | built |
 | Phase-jump detector on a six-symbol window of slicer-error energy in LOCKED, with the direction from a pair of opposite turns and its valid bit in STATE bit 9 | built, misses part of the jumps at 64 and 256-QAM and gives few directions (see Known Issues) |
 | Slicer for 16, 32 cross, 64, 128 cross and 256-QAM, 10-bit soft output, MER over 1,024 symbols in dB | built |
