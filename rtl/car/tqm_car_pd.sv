@@ -180,7 +180,10 @@ module tqm_car_pd
   );
 
   // The radius test and the final add of the gain product are done at the
-  // scaling stage, to keep them off the multiplier path.
+  // scaling stage, to keep them off the multiplier path. Inside the radius the
+  // product counts as zero and its rounding half alone shifts to zero, so the
+  // test selects the scaled result instead of gating the adder inputs, which
+  // keeps the fanout of outer_q off the adder path.
   always_ff @(posedge clk) begin
     if (dec_valid) begin
       dd_pair_q <= dd_pair;
@@ -208,7 +211,7 @@ module tqm_car_pd
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign dd       = signed'(dd_sum);
-  assign fd_terms = {outer_q ? fd_prod_q : '0, word_t'(FdRound)};
+  assign fd_terms = {fd_prod_q, word_t'(FdRound)};
   assign fd       = fd_sum[FdProdW-1:0];
 
   tqm_add_split #(
@@ -240,7 +243,7 @@ module tqm_car_pd
   always_ff @(posedge clk) begin
     case (mode)
       CAR_DD:  pd_q <= sat_pd(FdProdW'(dd >>> PdDdShift));
-      CAR_FD:  pd_q <= sat_pd(fd >>> PdFdShift);
+      CAR_FD:  pd_q <= outer_q ? sat_pd(fd >>> PdFdShift) : '0;
       default: pd_q <= '0;
     endcase
   end
