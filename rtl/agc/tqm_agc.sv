@@ -599,6 +599,7 @@ module tqm_agc
   // Gain update
   // ---------------------------------------------------------------------------
   localparam int unsigned GainSumW = GainAccW + 2;
+  localparam int unsigned GainMinBit = $clog2(GainMin);
   // Rounding half of the ratio, less 2048 in Q4.11
   localparam word_t ErrBias = WordW'(8192) - (WordW'(2048) << 14);
 
@@ -612,12 +613,14 @@ module tqm_agc
   logic signed [    ErrW-1:0] err_q;
   digits_t                    step_digits_q;
   csa_t                       step_q;
-  logic        [         4:0] step_sh_q;
+  logic        [         3:0] step_sh_q;
   word_t                      step_round_q;
   word_t                      large_mask_q;
   logic        [GainSumW-1:0] step_shift_q;
   logic                       step_large_q;
   logic signed [GainSumW-1:0] gain_sum;
+  logic                       gain_low;
+  logic                       gain_high;
   logic        [GainAccW-1:0] gain_new;
 
   digits_t                    recip_digits;
@@ -700,7 +703,8 @@ module tqm_agc
       .carry(step_pair.carry)
   );
 
-  // The step is shifted in the cycle of its add, so it takes a prefix adder
+  // The step is shifted in the cycle of its add, so it takes a prefix adder.
+  // The fixed part of the shift, 3, is wiring, which leaves four mux levels.
   tqm_add_prefix #(
       .Width(WordW)
   ) u_step_add (
@@ -779,7 +783,7 @@ module tqm_agc
       step_digits_q <= gain_digits_q;
     end
     if (live_q[4*8]) begin
-      step_sh_q <= 5'(desc_q[7].agc_shift) + 5'd3;
+      step_sh_q <= desc_q[7].agc_shift;
     end
   end
 
@@ -806,7 +810,7 @@ module tqm_agc
       large_mask_q <= ~((WordW'(1) << (6'(desc_q[7].agc_shift) + 6'd27)) - 1'b1);
     end
     if (live_q[TAgcOut+4]) begin
-      step_shift_q <= GainSumW'($signed(step_sum) >>> step_sh_q);
+      step_shift_q <= GainSumW'(($signed(step_sum) >>> 3) >>> step_sh_q);
       step_large_q <= !step_sum[WordW-1] && (|(step_sum & large_mask_q));
     end
   end
@@ -815,7 +819,7 @@ module tqm_agc
   // value, so only the low bits of the step are kept for the add. Its mask
   // test runs beside the shift. The error is never below -2048, so no step
   // reaches -2^24.
-  tqm_add_split #(
+  tqm_add_prefix #(
       .Width(GainSumW)
   ) u_gain_add (
       .a       (GainSumW'(gain_q[5])),
@@ -824,14 +828,19 @@ module tqm_agc
       .sum     (gain_sum)
   );
 
+  // The limits are tested on the sum bits, so that no compare follows the
+  // add. This holds because GainMin is a power of two and GainMax is all ones.
+  assign gain_low  = gain_sum[GainSumW-1] || gain_sum[GainSumW-2:GainMinBit] == '0;
+  assign gain_high = !gain_sum[GainSumW-1] && gain_sum[GainSumW-2];
+
   always_comb begin
     if (next_q[2].freeze) begin
       gain_new = gain_q[5];
     end else if (step_large_q) begin
       gain_new = GainMin;
-    end else if (gain_sum < signed'(GainSumW'(GainMin))) begin
+    end else if (gain_low) begin
       gain_new = GainMin;
-    end else if (gain_sum > signed'(GainSumW'(GainMax))) begin
+    end else if (gain_high) begin
       gain_new = GainMax;
     end else begin
       gain_new = gain_sum[GainAccW-1:0];
