@@ -405,9 +405,21 @@ module tqm_reg
   // ---------------------------------------------------------------------------
   // Read data, taken in the setup phase
   // ---------------------------------------------------------------------------
-  logic [31:0]              rd_value;
-  logic [15:0][MfCoefW-1:0] mf_row;
-  logic [15:0][       15:0] cnt_row;
+  typedef enum logic [2:0] {
+    ReadZero,
+    ReadGlobal,
+    ReadMf,
+    ReadCfg,
+    ReadStat
+  } read_e;
+
+  logic  [       31:0]              global_value;
+  logic  [       31:0]              stat_value;
+  logic  [       31:0]              cfg_value;
+  logic  [MfCoefW-1:0]              mf_value;
+  logic  [       15:0][MfCoefW-1:0] mf_row;
+  logic  [       15:0][       15:0] cnt_row;
+  read_e                            read_sel;
 
   // Rows padded to 16 words so that no index passes the end of an array
   always_comb begin
@@ -417,69 +429,108 @@ module tqm_reg
     for (int idx = 0; idx < CntWords; idx++) cnt_row[idx] = counter[dec.ch][idx];
   end
 
+  assign mf_value  = mf_row[dec.word];
+  assign cfg_value = cfg_read(cfg_shadow[dec.ch], dec.word);
+
   always_comb begin
-    rd_value = '0;
-    case (dec.area)
-      AreaGlobal: begin
-        case (paddr[7:0])
-          RegId[7:0]:        rd_value = IdValue;
-          RegBuild[7:0]:     rd_value = {16'd0, 8'(NumCh), 6'd0, SnapshotEn, CrossEn};
-          RegChEnable[7:0]:  rd_value = {16'd0, enable_q};
-          RegChRestart[7:0]: rd_value = {16'd0, restart_pending};
-          RegIrqStatus[7:0]: rd_value = {{(32 - IrqW) {1'b0}}, irq_status};
-          RegIrqEnable[7:0]: rd_value = {{(32 - IrqW) {1'b0}}, irq_enable};
-          RegDisCount[7:0]:  rd_value = {16'd0, dis_count};
-          RegSnapCtrl[7:0]:  rd_value = SnapshotEn ? {28'd0, snap_ch_q} : '0;
-          RegSnapStatus[7:0]: begin
-            rd_value = SnapshotEn ? {18'd0, snap.count, 6'd0, snap_done_q, snap.busy} : '0;
-          end
-          default:           rd_value = '0;
-        endcase
+    case (paddr[7:0])
+      RegId[7:0]:        global_value = IdValue;
+      RegBuild[7:0]:     global_value = {16'd0, 8'(NumCh), 6'd0, SnapshotEn, CrossEn};
+      RegChEnable[7:0]:  global_value = {16'd0, enable_q};
+      RegChRestart[7:0]: global_value = {16'd0, restart_pending};
+      RegIrqStatus[7:0]: global_value = {{(32 - IrqW) {1'b0}}, irq_status};
+      RegIrqEnable[7:0]: global_value = {{(32 - IrqW) {1'b0}}, irq_enable};
+      RegDisCount[7:0]:  global_value = {16'd0, dis_count};
+      RegSnapCtrl[7:0]:  global_value = SnapshotEn ? {28'd0, snap_ch_q} : '0;
+      RegSnapStatus[7:0]: begin
+        global_value = SnapshotEn ? {18'd0, snap.count, 6'd0, snap_done_q, snap.busy} : '0;
       end
-      AreaMf:  rd_value = {16'd0, mf_row[dec.word]};
-      AreaCfg: rd_value = cfg_read(cfg_shadow[dec.ch], dec.word);
-      AreaStat: begin
-        case (dec.offset)
-          StatState: begin
-            rd_value = {
-              22'd0,
-              st_jump_valid[dec.ch],
-              st_jump_dir[dec.ch],
-              restart_pending[dec.ch],
-              enable_q[dec.ch],
-              st_saved_valid[dec.ch],
-              st_state[dec.ch] == SUP_LOCKED,
-              1'b0,
-              st_state[dec.ch]
-            };
-          end
-          StatMer:     rd_value = {16'd0, st_mer[dec.ch]};
-          StatCarFreq: rd_value = st_car_freq[dec.ch];
-          StatTimFreq: rd_value = st_tim_freq[dec.ch];
-          StatPower:   rd_value = {16'd0, st_power[dec.ch]};
-          StatSticky:  rd_value = {{(32 - StickyW) {1'b0}}, sticky[dec.ch]};
-          default: begin
-            if (dec.offset >= StatDrops) begin
-              rd_value = {16'd0, cnt_row[4'((dec.offset-StatDrops)>>2)]};
-            end
-          end
-        endcase
-      end
-      default: rd_value = '0;
+      default:           global_value = '0;
     endcase
   end
 
-  logic [31:0] prdata_q;
+  always_comb begin
+    stat_value = '0;
+    case (dec.offset)
+      StatState: begin
+        stat_value = {
+          22'd0,
+          st_jump_valid[dec.ch],
+          st_jump_dir[dec.ch],
+          restart_pending[dec.ch],
+          enable_q[dec.ch],
+          st_saved_valid[dec.ch],
+          st_state[dec.ch] == SUP_LOCKED,
+          1'b0,
+          st_state[dec.ch]
+        };
+      end
+      StatMer:     stat_value = {16'd0, st_mer[dec.ch]};
+      StatCarFreq: stat_value = st_car_freq[dec.ch];
+      StatTimFreq: stat_value = st_tim_freq[dec.ch];
+      StatPower:   stat_value = {16'd0, st_power[dec.ch]};
+      StatSticky:  stat_value = {{(32 - StickyW) {1'b0}}, sticky[dec.ch]};
+      default: begin
+        if (dec.offset >= StatDrops) begin
+          stat_value = {16'd0, cnt_row[4'((dec.offset-StatDrops)>>2)]};
+        end
+      end
+    endcase
+  end
+
+  always_comb begin
+    if (pwrite || !dec.readable) begin
+      read_sel = ReadZero;
+    end else begin
+      case (dec.area)
+        AreaGlobal: read_sel = ReadGlobal;
+        AreaMf:     read_sel = ReadMf;
+        AreaCfg:    read_sel = ReadCfg;
+        AreaStat:   read_sel = ReadStat;
+        default:    read_sel = ReadZero;
+      endcase
+    end
+  end
+
+  // Every candidate word is registered in the setup phase and the area is
+  // selected in the access phase, which keeps the area select and the read
+  // check off the path from paddr. The output mux reads registers only, so
+  // prdata is the same in every cycle as with one read register.
+  read_e               read_sel_q;
+  logic  [       31:0] global_q;
+  logic  [       31:0] stat_q;
+  logic  [       31:0] cfg_q;
+  logic  [MfCoefW-1:0] mf_q;
+  logic  [       31:0] read_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) prdata_q <= '0;
-    else if (setup) prdata_q <= (pwrite || !dec.readable) ? '0 : rd_value;
+    if (!rst_n) read_sel_q <= ReadZero;
+    else if (setup) read_sel_q <= read_sel;
+  end
+
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      global_q <= global_value;
+      stat_q   <= stat_value;
+      cfg_q    <= cfg_value;
+      mf_q     <= mf_value;
+    end
+  end
+
+  always_comb begin
+    case (read_sel_q)
+      ReadGlobal: read_q = global_q;
+      ReadMf:     read_q = {16'd0, mf_q};
+      ReadCfg:    read_q = cfg_q;
+      ReadStat:   read_q = stat_q;
+      default:    read_q = '0;
+    endcase
   end
 
   assign pslverr = access && bad_q;
 
   // Snapshot words come straight from the buffer's read register
-  assign prdata  = snap_sel_q ? snap.rd_data : prdata_q;
+  assign prdata  = snap_sel_q ? snap.rd_data : read_q;
 
   // Protection attributes are accepted and not checked
   logic unused_prot;
