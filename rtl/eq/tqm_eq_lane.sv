@@ -28,87 +28,63 @@ module tqm_eq_lane
   // ---------------------------------------------------------------------------
   // Operand stage
   // ---------------------------------------------------------------------------
-  cplx_t a_q;
-  cplx_t b_q;
-  logic  conj_q;
-  logic  square_q;
+  // Each product takes its own multiplier and multiplicand, selected by the
+  // mode ahead of the flops. A mode flop that picked them after the flops
+  // drove every digit select of the lane and missed the clock on its fan-out.
+  logic signed [DataW-1:0] x_d       [4];
+  logic signed [DataW-1:0] y_d       [4];
+  logic signed [DataW-1:0] x_q       [4];
+  logic signed [DataW-1:0] y_q       [4];
+  logic                    conj_q;
+  logic                    invert1_q;
+
+  always_comb begin
+    x_d[0] = a.i;
+    x_d[1] = a.q;
+    x_d[2] = square ? b.i : a.i;
+    x_d[3] = square ? b.q : a.q;
+    y_d[0] = square ? a.i : b.i;
+    y_d[1] = square ? a.q : b.q;
+    y_d[2] = square ? b.i : b.q;
+    y_d[3] = square ? b.q : b.i;
+  end
 
   always_ff @(posedge clk) begin
-    a_q      <= a;
-    b_q      <= b;
-    conj_q   <= conj;
-    square_q <= square;
+    x_q       <= x_d;
+    y_q       <= y_d;
+    conj_q    <= conj;
+    invert1_q <= !(conj | square);
   end
 
   // ---------------------------------------------------------------------------
   // Multiply stage, subtracted products complemented
   // ---------------------------------------------------------------------------
-  // The mode flops drive every digit select, so the operands are recoded
-  // first and the digits picked after, to keep the recoders off that fan-out.
-  digits_t ai_digits;
-  digits_t aq_digits;
-  digits_t bi_digits;
-  digits_t bq_digits;
+  digits_t digits[4];
 
-  tqm_booth #(
-      .Width(DataW)
-  ) u_ai_digits (
-      .value (a_q.i),
-      .negate(1'b0),
-      .digits(ai_digits)
-  );
+  for (genvar k = 0; k < 4; k++) begin : g_digits
+    tqm_booth #(
+        .Width(DataW)
+    ) u_digits (
+        .value (y_q[k]),
+        .negate(1'b0),
+        .digits(digits[k])
+    );
+  end
 
-  tqm_booth #(
-      .Width(DataW)
-  ) u_aq_digits (
-      .value (a_q.q),
-      .negate(1'b0),
-      .digits(aq_digits)
-  );
-
-  tqm_booth #(
-      .Width(DataW)
-  ) u_bi_digits (
-      .value (b_q.i),
-      .negate(1'b0),
-      .digits(bi_digits)
-  );
-
-  tqm_booth #(
-      .Width(DataW)
-  ) u_bq_digits (
-      .value (b_q.q),
-      .negate(1'b0),
-      .digits(bq_digits)
-  );
-
-  logic signed [DataW-1:0] m2_left;
-  logic signed [DataW-1:0] m3_left;
-  digits_t                 m0_digits;
-  digits_t                 m1_digits;
-  digits_t                 m2_digits;
-  digits_t                 m3_digits;
-  csa_t                    m0;
-  csa_t                    m1;
-  csa_t                    m2;
-  csa_t                    m3;
-  word_t                   m1_invert;
-  word_t                   m2_invert;
-
-  assign m2_left   = square_q ? b_q.i : a_q.i;
-  assign m3_left   = square_q ? b_q.q : a_q.q;
-  assign m0_digits = square_q ? ai_digits : bi_digits;
-  assign m1_digits = square_q ? aq_digits : bq_digits;
-  assign m2_digits = square_q ? bi_digits : bq_digits;
-  assign m3_digits = square_q ? bq_digits : bi_digits;
+  csa_t  m0;
+  csa_t  m1;
+  csa_t  m2;
+  csa_t  m3;
+  word_t m1_invert;
+  word_t m2_invert;
 
   tqm_mul_cs #(
       .XW    (DataW),
       .Digits(Digits),
       .Width (LaneW)
   ) u_m0 (
-      .x     (a_q.i),
-      .digits(m0_digits),
+      .x     (x_q[0]),
+      .digits(digits[0]),
       .sum   (m0.sum),
       .carry (m0.carry)
   );
@@ -118,8 +94,8 @@ module tqm_eq_lane
       .Digits(Digits),
       .Width (LaneW)
   ) u_m1 (
-      .x     (a_q.q),
-      .digits(m1_digits),
+      .x     (x_q[1]),
+      .digits(digits[1]),
       .sum   (m1.sum),
       .carry (m1.carry)
   );
@@ -129,8 +105,8 @@ module tqm_eq_lane
       .Digits(Digits),
       .Width (LaneW)
   ) u_m2 (
-      .x     (m2_left),
-      .digits(m2_digits),
+      .x     (x_q[2]),
+      .digits(digits[2]),
       .sum   (m2.sum),
       .carry (m2.carry)
   );
@@ -140,13 +116,13 @@ module tqm_eq_lane
       .Digits(Digits),
       .Width (LaneW)
   ) u_m3 (
-      .x     (m3_left),
-      .digits(m3_digits),
+      .x     (x_q[3]),
+      .digits(digits[3]),
       .sum   (m3.sum),
       .carry (m3.carry)
   );
 
-  assign m1_invert = {LaneW{!(conj_q | square_q)}};
+  assign m1_invert = {LaneW{invert1_q}};
   assign m2_invert = {LaneW{conj_q}};
 
   csa_t m0_q;
@@ -161,7 +137,7 @@ module tqm_eq_lane
     m1_q      <= '{sum: m1.sum ^ m1_invert, carry: m1.carry ^ m1_invert};
     m2_q      <= '{sum: m2.sum ^ m2_invert, carry: m2.carry ^ m2_invert};
     m3_q      <= m3;
-    sum_re_q  <= conj_q | square_q;
+    sum_re_q  <= !invert1_q;
     diff_im_q <= conj_q;
   end
 
