@@ -374,22 +374,23 @@ module tqm_car_fd
   // ---------------------------------------------------------------------------
   // Stage 5: square of u and its digits, next normalization
   // ---------------------------------------------------------------------------
-  cplx_t                  v5_q;
-  digits_t                v_i_digits5_q;
-  digits_t                v_q_digits5_q;
-  pair_t                  ring5_q;
-  logic    [ FdGainW-1:0] gain5_q;
-  logic    [FdShiftW-1:0] shift5_q;
+  cplx_t                      v5_q;
+  logic signed [   DataW-1:0] v_i_copy5_q;
+  digits_t                    v_i_digits5_q;
+  digits_t                    v_q_digits5_q;
+  pair_t                      ring5_q;
+  logic        [ FdGainW-1:0] gain5_q;
+  logic        [FdShiftW-1:0] shift5_q;
 
-  cplx_t                  v5;
-  digits_t                v_i_digits;
-  digits_t                v_q_digits;
-  word_t                  vi_sum;
-  word_t                  vq_sum;
-  pair_t                  ring5;
-  logic    [         4:0] lead;
-  logic    [         3:0] frac;
-  logic    [FdPowerW+3:0] power_ext;
+  cplx_t                      v5;
+  digits_t                    v_i_digits;
+  digits_t                    v_q_digits;
+  word_t                      vi_sum;
+  word_t                      vq_sum;
+  pair_t                      ring5;
+  logic        [         4:0] lead;
+  logic        [         3:0] frac;
+  logic        [FdPowerW+3:0] power_ext;
 
   tqm_add_split #(
       .Width(WideW)
@@ -455,6 +456,8 @@ module tqm_car_fd
 
   always_ff @(posedge clk) begin
     v5_q          <= v5;
+    // A copy of v.i for wq halves the fan-out of the v5_q flops
+    v_i_copy5_q   <= v5.i;
     v_i_digits5_q <= v_i_digits;
     v_q_digits5_q <= v_q_digits;
     ring5_q       <= ring5;
@@ -497,7 +500,7 @@ module tqm_car_fd
       .Width   (WideW),
       .Products(1)
   ) u_wq6 (
-      .x     (v5_q.i),
+      .x     (v_i_copy5_q),
       .digits(v_q_digits5_q),
       .addend(WideW'(1 << 11)),
       .sum   (wq6.sum),
