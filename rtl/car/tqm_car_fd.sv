@@ -96,8 +96,7 @@ module tqm_car_fd
   // The normalized sample u and its digits take stages 1 to 3
   tqm_car_fd_norm u_norm (
       .clk         (clk),
-      .y_i_digits  (y_i_digits),
-      .y_q_digits  (y_q_digits),
+      .y           (y),
       .gain        (state_in.gain),
       .shift       (state_in.shift),
       .u_q         (u3_q),

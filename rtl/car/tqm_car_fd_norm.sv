@@ -9,8 +9,7 @@ module tqm_car_fd_norm
     localparam int unsigned Digits = (DataW + 1) / 2
 ) (
     input  logic                      clk,
-    input  logic  [  Digits-1:0][2:0] y_i_digits,
-    input  logic  [  Digits-1:0][2:0] y_q_digits,
+    input  cplx_t                     y,
     input  logic  [ FdGainW-1:0]      gain,
     input  logic  [FdShiftW-1:0]      shift,
     output cplx_t                     u_q,
@@ -47,23 +46,29 @@ module tqm_car_fd_norm
   // ---------------------------------------------------------------------------
   // Stage 1: gain products
   // ---------------------------------------------------------------------------
-  pair_t                prod_i_q;
-  pair_t                prod_q_q;
-  word_t                round_q;
-  logic  [FdShiftW-1:0] shift1_q;
-  pair_t                prod_i;
-  pair_t                prod_q;
+  pair_t                  prod_i_q;
+  pair_t                  prod_q_q;
+  word_t                  round_q;
+  logic    [FdShiftW-1:0] shift1_q;
+  digits_t                gain_digits;
+  pair_t                  prod_i;
+  pair_t                  prod_q;
 
-  // The gain is the multiplicand and y gives the digits, which the squares of
-  // y recode anyway. Recoding the gain would put its digits, with their
-  // fanout to both products, on the path from the gain register.
+  tqm_booth #(
+      .Width(DataW)
+  ) u_gain_digits (
+      .value ({1'b0, gain}),
+      .negate(1'b0),
+      .digits(gain_digits)
+  );
+
   tqm_mul_cs #(
       .XW    (DataW),
       .Digits(Digits),
       .Width (WideW)
   ) u_prod_i (
-      .x     ({1'b0, gain}),
-      .digits(y_i_digits),
+      .x     (y.i),
+      .digits(gain_digits),
       .sum   (prod_i.sum),
       .carry (prod_i.carry)
   );
@@ -73,8 +78,8 @@ module tqm_car_fd_norm
       .Digits(Digits),
       .Width (WideW)
   ) u_prod_q (
-      .x     ({1'b0, gain}),
-      .digits(y_q_digits),
+      .x     (y.q),
+      .digits(gain_digits),
       .sum   (prod_q.sum),
       .carry (prod_q.carry)
   );
