@@ -269,6 +269,25 @@ module tqm_agc_tb;
       r.mf.mid.q = 16'(r.interp.mid.q >>> 2);
     end
 
+    // Power exactly on the impulse threshold, which raises no impulse
+    if (!r.init && !r.reseed && issued % 307 == 0) begin
+      agc_ctx_t stored;
+      longint   side;
+      side           = 64 + 4 * longint'(issued % 397);
+      r.interp.on.i  = DataW'(side);
+      r.interp.on.q  = DataW'(side);
+      r.interp.mid   = r.interp.on;
+      ctx[ch].plong  = (2 * side * side) >> r.imp_shift;
+      ctx[ch].pshort = ctx[ch].plong;
+      ctx[ch].armed  = 1024;
+      stored         = agc_ctx_t'(store[ch]);
+      stored.plong   = PowW'(ctx[ch].plong);
+      stored.pshort  = PowW'(ctx[ch].pshort);
+      stored.armed   = ArmW'(ctx[ch].armed);
+      store[ch]      = stored;
+      count_hit("power on the threshold");
+    end
+
     reference(r);
     ctx[ch] = r.next;
 
@@ -402,12 +421,13 @@ module tqm_agc_tb;
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
-  localparam int NumRequired = 12;
+  localparam int NumRequired = 13;
 
   string required[NumRequired] = '{
       "init",
       "impulse",
       "impulse on the pair alone",
+      "power on the threshold",
       "loss",
       "reseed armed",
       "band balanced",
