@@ -11,7 +11,9 @@ import sys
 CORNERS = ("WC", "BC")
 
 # Figures that every block must report
-REQUIRED_KEYS = ("cells", "macros", "area", "utilisation", "unrouted", "opens") + tuple(
+GRID_KEYS = ("grid_faults_VDD", "grid_faults_VSS", "grid_failed_vias", "grid_macros_unfed")
+REQUIRED_KEYS = ("cells", "macros", "area", "utilisation", "unrouted", "opens",
+                 "hold_buffers") + GRID_KEYS + tuple(
     f"{check}_{corner}" for corner in CORNERS for check in ("setup", "hold"))
 
 COLUMNS = (
@@ -27,6 +29,8 @@ COLUMNS = (
     ("drc", "DRC", "{:.0f}"),
     ("unrouted", "unrouted", "{:.0f}"),
     ("opens", "opens", "{:.0f}"),
+    ("grid", "grid faults", "{:.0f}"),
+    ("hold_buffers", "hold bufs", "{:,.0f}"),
     ("seconds", "run s", "{:.0f}"),
 )
 
@@ -97,7 +101,18 @@ def check_block(folder):
         faults.append(f"{figures['opens']:.0f} opens in the wiring")
     if figures.get("drc", 0) > 0:
         faults.append(f"{figures['drc']:.0f} router DRC violations")
-    for key in ("setup_WC", "hold_BC"):
+    if all(key in figures for key in GRID_KEYS):
+        figures["grid"] = sum(figures[key] for key in GRID_KEYS)
+    for net in ("VDD", "VSS"):
+        if figures.get(f"grid_faults_{net}", 0) > 0:
+            faults.append(f"{figures[f'grid_faults_{net}']:.0f} unconnected shapes or pins "
+                          f"on {net}")
+    if figures.get("grid_failed_vias", 0) > 0:
+        faults.append(f"{figures['grid_failed_vias']:.0f} grid vias not placed")
+    if figures.get("grid_macros_unfed", 0) > 0:
+        faults.append(f"{figures['grid_macros_unfed']:.0f} macros without a via to a "
+                      "supply pin")
+    for key in ("setup_WC", "hold_WC", "setup_BC", "hold_BC"):
         if figures.get(key, 0) < 0:
             faults.append(f"negative {key.replace('_', ' slack at ')}")
     return figures, faults
