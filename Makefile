@@ -64,7 +64,7 @@ SDC           := syn/$(TOP).sdc
 SYNTH_DIR     := build/synth
 SYNTH_THREADS ?= 8
 
-.PHONY: ci lint lint-verible lint-doc test test-units test-top elab formal synth synth-area pnr mutants
+.PHONY: ci lint lint-verible lint-doc test test-units test-top elab formal synth synth-area pnr pnr-hold mutants
 
 # -----------------------------------------------------------------------------
 # CI
@@ -227,8 +227,10 @@ synth-area:
 # -----------------------------------------------------------------------------
 # Each block in PNR_BLOCKS is synthesized on its own and taken to a routed
 # layout by the stock ASAP7 flow, from one config and the SDC of the top.
-# PNR_BLOCKS="$(SYNTH_UNITS)" takes the design unit by unit.
+# The top level keeps the units of PNR_KEEP as modules through synthesis and
+# layout, so that eq-routed can prove each routed unit in place.
 PNR_BLOCKS ?= $(TOP)
+PNR_KEEP   ?= $(SYNTH_UNITS)
 PNR_DIR    := build/pnr
 PNR_CONFIG := syn/pnr/config.mk
 PNR_CORES  ?= 4
@@ -241,7 +243,8 @@ pnr:
 pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
 	@$(MAKE) --no-print-directory synth TOP=$* SDC=$(SDC) SYNTH_DIR=$(PNR_DIR)/$*/synth \
-	  SYNTH_THREADS=$(PNR_CORES) SYNTH_PARAMETERS="$(UNIT_PARAMETERS_$*)" > /dev/null
+	  SYNTH_THREADS=$(PNR_CORES) SYNTH_PARAMETERS="$(UNIT_PARAMETERS_$*)" \
+	  SYNTH_KEEP="$(if $(filter $(TOP),$*),$(PNR_KEEP))" SYNTH_STAGES=$(PNR_DIR)/$*/synth/stages > /dev/null
 	@rm -rf $(PNR_DIR)/$*/flow $(PNR_DIR)/$*/status.txt $(PNR_DIR)/$*/seconds.txt \
 	  $(PNR_DIR)/$*/routed.v
 	@mkdir -p $(PNR_DIR)/$*/flow
@@ -252,6 +255,14 @@ pnr-%:
 	echo "$$status" > $(PNR_DIR)/$*/status.txt; \
 	[ $$status -ne 0 ] || cp $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v $(PNR_DIR)/$*/routed.v; \
 	echo "pnr: $* flow exit $$status after $$((SECONDS - start)) s"; exit $$status
+
+# make pnr-hold reads the earliest path through a sample of the hold buffers
+# of a finished layout and counts them by the kind of their start and end.
+pnr-hold: $(PNR_BLOCKS:%=pnr-hold-%)
+
+pnr-hold-%:
+	@$(call pnr_script,$*,$(PNR_DIR)/$*/flow,$(PNR_CONFIG),syn/pnr/hold_paths.tcl,$(PNR_DIR)/$*/hold.log)
+	@cat $(PNR_DIR)/$*/flow/reports/asap7/$*/base/pnr_hold_paths.txt
 
 # -----------------------------------------------------------------------------
 # Netlist equivalence, outside CI
@@ -305,25 +316,49 @@ EQ_UNIT_RUN    = $(MAKE) --no-print-directory eq SDC=$(SDC) EQ_DIR=$(EQ_UNITS_DI
                  SYNTH_BOXES="$(filter-out $(1),$(SYNTH_UNITS))"
 EQ_UNIT_FORMAT := '%-12s %8s  %-20s %7s\n'
 
-# $(call EQ_UNIT_ROW,UNIT) proves one unit and adds its row to the table
-EQ_UNIT_ROW    = log=$(EQ_UNITS_DIR)/$(1).log; \
-                 $(call EQ_UNIT_RUN,$(1)) > $$log 2>&1; status=$$?; \
-                 cells=$$(sed -n 's/^eq: .*, \([0-9]*\) cell instances$$/\1/p' $$log); \
-                 code=$$(sed -n 's/^eq: exit \([0-9]*\) after.*/\1/p' $$log); \
-                 seconds=$$(sed -n 's/^eq: exit [0-9]* after \([0-9]*\) s$$/\1/p' $$log); \
-                 if [ $$status -eq 0 ]; then result=pass; \
-                 elif [ -n "$$code" ]; then result="fail, exit $$code"; \
-                 else result="fail, no check"; fi; \
-                 printf $(EQ_UNIT_FORMAT) $(1) "$${cells:--}" "$$result" "$${seconds:--}" \
-                   | tee -a $(EQ_UNITS_DIR)/table.txt
+# $(call EQ_ROW,UNIT,DIR,COMMAND) runs one proof and adds its row to the table
+EQ_ROW = log=$(2)/$(1).log; \
+         ( $(3) ) > $$log 2>&1; status=$$?; \
+         cells=$$(sed -n 's/^eq: .*, \([0-9]*\) cell instances$$/\1/p' $$log); \
+         code=$$(sed -n 's/^eq: exit \([0-9]*\) after.*/\1/p' $$log); \
+         seconds=$$(sed -n 's/^eq: exit [0-9]* after \([0-9]*\) s$$/\1/p' $$log); \
+         if [ $$status -eq 0 ]; then result=pass; \
+         elif [ -n "$$code" ]; then result="fail, exit $$code"; \
+         else result="fail, no check"; fi; \
+         printf $(EQ_UNIT_FORMAT) $(1) "$${cells:--}" "$$result" "$${seconds:--}" \
+           | tee -a $(2)/table.txt
 
-.PHONY: eq-units
+.PHONY: eq-units eq-routed
 eq-units:
 	@mkdir -p $(EQ_UNITS_DIR)
 	@rm -f $(EQ_UNITS_DIR)/table.txt
-	@$(foreach unit,$(EQ_UNITS),$(call EQ_UNIT_ROW,$(unit));) true
+	@$(foreach unit,$(EQ_UNITS),$(call EQ_ROW,$(unit),$(EQ_UNITS_DIR),$(call EQ_UNIT_RUN,$(unit)));) true
 	@echo; printf $(EQ_UNIT_FORMAT) unit cells result seconds; cat $(EQ_UNITS_DIR)/table.txt
 	@! grep -q ' fail, ' $(EQ_UNITS_DIR)/table.txt
+
+# make eq-routed proves the routed netlist of make pnr the same way, unit by
+# unit. The routed netlist keeps the units as modules, so each proof takes the
+# routed top level and the routed unit, with the other units cut out and
+# named as the boxes of the reference. The top row proves the routed top level
+# over all nine boxes. The hints are the stages of the synthesis of make pnr.
+EQ_ROUTED_DIR     := build/eq_routed
+EQ_ROUTED_NETLIST ?= $(PNR_DIR)/$(TOP)/routed.v
+EQ_ROUTED_HINTS   ?= $(PNR_DIR)/$(TOP)/synth/stages
+EQ_ROUTED_RUN      = test -f $(EQ_ROUTED_NETLIST) || { echo "eq-routed: no $(EQ_ROUTED_NETLIST)"; exit 1; }; \
+                     $(MAKE) --no-print-directory eq-synth SDC=$(SDC) EQ_DIR=$(EQ_ROUTED_DIR)/$(1) \
+                       SYNTH_BOXES="$(filter-out $(1),$(SYNTH_UNITS))" > /dev/null && \
+                     python3 syn/unit_netlist.py $(EQ_ROUTED_NETLIST) \
+                       $(EQ_ROUTED_DIR)/$(1)/in/$(TOP).ref.v.boxes $(TOP) $(EQ_ROUTED_DIR)/$(1)/routed.v && \
+                     $(MAKE) --no-print-directory eq SDC=$(SDC) EQ_DIR=$(EQ_ROUTED_DIR)/$(1) \
+                       SYNTH_BOXES="$(filter-out $(1),$(SYNTH_UNITS))" \
+                       EQ_NETLIST=$(EQ_ROUTED_DIR)/$(1)/routed.v EQ_HINTS=$(EQ_ROUTED_HINTS)
+
+eq-routed:
+	@mkdir -p $(EQ_ROUTED_DIR)
+	@rm -f $(EQ_ROUTED_DIR)/table.txt
+	@$(foreach unit,$(EQ_UNITS),$(call EQ_ROW,$(unit),$(EQ_ROUTED_DIR),$(call EQ_ROUTED_RUN,$(unit)));) true
+	@echo; printf $(EQ_UNIT_FORMAT) unit cells result seconds; cat $(EQ_ROUTED_DIR)/table.txt
+	@! grep -q ' fail, ' $(EQ_ROUTED_DIR)/table.txt
 
 # -----------------------------------------------------------------------------
 # Gate-level tests, outside CI but for the RTL run of the reset test

@@ -11,6 +11,10 @@ export DESIGN_NICKNAME     = $(PNR_BLOCK)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE            = $(PNR_SDC)
 
+# The units stay modules of their own through every stage, so that each
+# routed unit can be proved against its RTL in place.
+export OPENROAD_HIERARCHICAL = 1
+
 # -----------------------------------------------------------------------------
 # Corners
 # -----------------------------------------------------------------------------
@@ -45,7 +49,10 @@ export PLACE_DENSITY     ?= 0.60
 # that steers floorplan repair and global placement, and are timed again
 # from resize on.
 PNR_SCRIPTS               := $(dir $(lastword $(MAKEFILE_LIST)))
-export PRE_FLOORPLAN_TCL     = $(PNR_SCRIPTS)data_paths_only.tcl
+export PDN_TCL               = $(PNR_SCRIPTS)grid.tcl
+export PRE_FLOORPLAN_TCL     = $(PNR_SCRIPTS)pre_floorplan.tcl
 export POST_FLOORPLAN_TCL    = $(PNR_SCRIPTS)all_paths.tcl
 export PRE_GLOBAL_PLACE_TCL  = $(PNR_SCRIPTS)data_paths_only.tcl
+export POST_MACRO_PLACE_TCL  = $(PNR_SCRIPTS)macro_snap.tcl
+export POST_PDN_TCL          = $(PNR_SCRIPTS)grid_vias.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_SCRIPTS)final_report.tcl

@@ -1,0 +1,7 @@
+# =============================================================================
+# pre_floorplan.tcl : hooks ahead of the floorplan stage
+# =============================================================================
+
+set pnr_scripts [file dirname [info script]]
+source $pnr_scripts/data_paths_only.tcl
+source $pnr_scripts/keep_unit_outputs.tcl
