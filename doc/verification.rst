@@ -1569,10 +1569,23 @@ show that synthesis maps each unit correctly in its place in the design. They
 carry over to a layout only when the layout is made from the same netlists.
 
 Note that a unit synthesized as its own top (``make synth TOP=tqm_eq``, and
-the unit layouts of ``make pnr``) is not the unit of the design. Its
-interface ports take the default width of their interface (8 bits for a
-context segment) instead of the width set in the top level, so such a
-netlist is proved only against the same narrow RTL.
+the unit layouts of ``make pnr PNR_BLOCKS=...``) is not the unit of the
+design. Its interface ports take the default width of their interface
+(8 bits for a context segment) instead of the width set in the top level, so
+such a netlist is proved only against the same narrow RTL.
+
+``make eq-routed`` carries the unit proofs over to the layout. ``make pnr``
+synthesizes the design with the nine units kept as modules, each built in
+its place with the ports of its RTL, and lays it out with the modules kept,
+so the routed netlist holds the top level and the nine units apart. For each
+row of ``make eq-units``, ``syn/unit_netlist.py`` cuts the routed netlist
+down to the routed top level and the routed unit, and gives the other
+instances the names of the boxes in that row's reference. The proof then
+runs as in ``make eq-units``, with the stages of the synthesis of
+``make pnr`` as hints. The row ``top`` proves the routed top level over all
+nine boxes. Together the ten proofs cover every cell of the routed netlist
+but the physical cells (fill, taps and end caps), which the router leaves
+out of the netlist.
 
 6.2 Gate-Level Test
 -------------------
@@ -1625,9 +1638,7 @@ without the reset edge fails on both, with ``m_axis_tvalid`` and ``irq`` at X.
 
 The results are listed below. The flat netlist is that of ``make synth``
 (455,851 cells and 96,546 registers on revision 2ed81ec, 457,444 cells on this
-revision), and the routed one is a layout trial of the slicer unit alone,
-proved with ``TOP=tqm_slc`` and ``EQ_NETLIST`` naming it. The gate-level and
-reset rows were run on this revision. The runs shared the host with other
+revision). The gate-level and reset rows were run on this revision. The runs shared the host with other
 work, so their times are only a guide.
 
 ==================  ======================================  ===================
@@ -1643,9 +1654,10 @@ netlist             (exit 2) within a budget of 2,280 s
                     2,400 s budget on two threads, peak
                     6.1 GB, because no relation between
                     the registers was found
-equivalence,        proved equal to the RTL of ``tqm_slc``  ``make eq``
-routed slicer       in 5 s, 2,980 instances with fill and
-                    tap cells
+equivalence,        not proved, which fails: the checker    ``make eq-routed``
+routed netlist      refused all ten cut netlists (exit 3),
+                    because a top-level net has no driver
+                    in the routed netlist
 gate-level test     ``smoke16`` in full, 644,268 cycles      ``make gate``
                     and 28,785 beats, every beat equal to
                     the model, the same counts as the RTL,
@@ -1678,9 +1690,58 @@ tqm_sup       15,127    pass    13
 top           7,275     pass    7
 ============  ========  ======  =======
 
-The routed slicer of the table above was laid out from the slicer as its own
-top, so its context segment is 8 bits wide instead of 86, and that proof
-does not cover the slicer of the design.
+The runs of ``make eq-routed`` on the routed netlist of ``make pnr`` of this
+revision are listed below. The cells are the cell instances of each cut
+netlist, the unit and the routed top level with the other units as boxes.
+Every run ended within 2 s with exit 3, because the net that carries one bit
+of the context store's ``slot.slot`` output to the other units has no driver
+in the top level. The router rebuffered that bit there, and the netlist that
+it writes with the units kept leaves the end of the buffer chain apart from
+the net that the units read. No proof has therefore been made on a routed
+netlist.
+
+============  ========  ==============
+Unit          Cells     Result
+============  ========  ==============
+tqm_reg       91,253    fail, exit 3
+tqm_ctx       128,257   fail, exit 3
+tqm_car_mix   49,526    fail, exit 3
+tqm_tim       68,857    fail, exit 3
+tqm_agc       47,278    fail, exit 3
+tqm_eq        184,749   fail, exit 3
+tqm_car       176,968   fail, exit 3
+tqm_slc       31,852    fail, exit 3
+tqm_sup       34,102    fail, exit 3
+top           26,211    fail, exit 3
+============  ========  ==============
+
+6.5 Layout Checks
+-----------------
+
+``make pnr`` lays out the whole design at 2083 ps with the units kept as
+modules and fails unless every check below passes on the routed layout. The
+hold buffers are counted, and ``make pnr-hold`` reads the earliest path
+through every twentieth of them at BC and counts them by the kind of their
+start and end. The results of this revision are listed below. The layout
+fails on hold at BC, by 0.6 ps on one data pin of an equalizer line RAM.
+
+==================  ======================================  ===================
+Check               Result                                  Make target
+==================  ======================================  ===================
+setup at WC and BC  +74.9 ps and +535.5 ps                  ``make pnr``
+hold at BC and WC   -0.6 ps (fails) and +5.8 ps             ``make pnr``
+routing             0 DRC violations, 0 unrouted nets,      ``make pnr``
+                    0 opens
+power grid          every VDD and VSS shape and supply pin  ``make pnr``
+                    connected, 0 grid vias left out, at
+                    least 88 vias per net on every RAM
+                    macro
+hold buffers        104,040 of 602,661 cells. Of a sample   ``make pnr``,
+                    of 5,202: 4,426 between registers, 85   ``make pnr-hold``
+                    from data inputs, 58 from ``rst_n``,
+                    none at a RAM pin, 633 on no timed
+                    path
+==================  ======================================  ===================
 
 7 Context Store Proof
 =====================

@@ -84,13 +84,42 @@ The targets below stay outside CI because of their run time.
 | Target | What it runs |
 | --- | --- |
 | `make synth` | synthesis of the full design at the slow corner (`make synth-area` keeps the units apart) |
-| `make pnr` | synthesis, then place and route of the whole design under the stock ASAP7 flow, from `syn/pnr/config.mk` and `syn/tqm_top.sdc`, with a check of the routed figures |
+| `make pnr` | synthesis with the units kept as modules, then place and route of the whole design under the stock ASAP7 flow, from `syn/pnr/config.mk` and `syn/tqm_top.sdc`, with a check of the routed figures and of the power grid |
 | `make eq`, `make eq-units` | equivalence of a netlist with the RTL, whole or unit by unit |
+| `make eq-routed` | equivalence of the routed netlist of `make pnr` with the RTL, unit by unit in place |
 | `make gate`, `make xreset-gate` | `smoke16` on the synthesized netlist against the model, and the reset-from-X test on the netlist |
 | `make test-top-long` | the long MER, SER, echo, pull-in and recovery cases on the design |
 | `make model-long` | the long recovery and pull-in cases on the bit-exact model alone |
 
 The tools behind each step are listed in `tools/README.rst`.
+
+### Layout and Sign-Off
+
+The whole design is laid out in one run, with the nine units of
+`make synth-area` kept as modules from synthesis to the routed netlist. The
+router adds no port to a unit and keeps every buffer, clock-tree cell and
+hold buffer on one side of a unit port. A unit output that the receiving
+unit does not read keeps its driver (`syn/pnr/keep_unit_outputs.tcl`),
+because the flow's removal of unread logic left 13 such ports undriven in a
+first run, and the checker refused the cut netlists. `make eq-routed` cuts the routed
+netlist into the same pieces as `make eq-units`: each unit in place under
+the routed top level, with the other eight units as black boxes, and the
+top level over all nine boxes. Each piece is proved against the RTL with the
+same boxes. On this revision the checker refused every piece (see Known
+Issues).
+
+This way was chosen over a layout of each unit on its own for two reasons.
+A unit synthesized as its own top takes the default widths of its interface
+ports (8-bit context segments), so it is not the unit of the design. The
+whole layout runs under the SDC of the top level, so every port keeps its
+minimum and maximum delay and no budgets between units are needed. The
+flat netlist is not proved, because the checker gave no answer on it in
+three runs (see Known Issues).
+
+The layout's check fails on any power-grid fault. Every supply shape and
+every supply pin of the cells and of the 18 RAM macros must connect to the
+grid, every RAM macro must have vias from the M5 straps to its VDD and VSS
+pins, and the grid step must have placed every via that it planned.
 
 ## Measured Results
 
@@ -126,8 +155,10 @@ at revision 2ed81ec and was not rerun on them since.
 | Quarter-turn false lock, 16-QAM at +-14% and +-15% with the sweep at 0 | never LOCKED on the alias | never LOCKED, COLD counted on all four channels; true locks of the same case at +2% and +-10% pass the check | `make test` (`band_edge_ci`, `band_pass_ci`) |
 | Output beats against the bit-exact model | every beat of every channel | every beat of the 31 top-level CI tests and of the 13 known tests matches | `make test` |
 | Setup slack at 2083 ps, ASAP7 slow corner | no negative slack | +64.4 ps worst, no failing endpoint, 457,444 cells, 96,362 registers, 94,352 um^2 | `make synth` |
-| Layout at 2083 ps, whole design, setup at WC and hold at BC | every net routed, no router DRC violation, no negative slack | 514,978 cells and 18 RAM macros, 100,056 um^2 at 42.2% utilisation; setup +42.2 ps (WC), hold +12.1 ps (BC) and +39.1 ps (WC); 0 DRC violations, 0 unrouted nets, 0 opens; 923 s on four cores | `make pnr` |
-| Netlist equal to the RTL | each routed netlist proved | every unit of the synthesized design proved in place, with the other units as black boxes, and the top level over the nine unit boxes: 10 of 10 proofs passed, 7,275 to 153,901 cells each, 12 minutes with synthesis. The flat netlist of 457,444 cells gave no answer within 2,400 s, and the routed netlist was not proved | `make eq-units`, `make eq` |
+| Layout at 2083 ps, whole design with the units kept, setup and hold at WC and BC | every net routed, no router DRC violation, no negative slack | missed by 0.6 ps of hold at BC on one RAM data pin, so `make pnr` fails (see Known Issues). 602,661 cells and 18 RAM macros, 107,014 um^2 at 44.8% utilisation; setup +74.9 ps (WC) and +535.5 ps (BC), hold -0.6 ps (BC) and +5.8 ps (WC); 0 DRC violations, 0 unrouted nets, 0 opens; 2,526 s on four cores of a shared host | `make pnr` |
+| Power grid of the layout | every supply pin of the cells and macros on the grid | every VDD and VSS shape and pin connected, no grid via left out, every RAM macro reached by at least 88 vias per supply net | `make pnr` |
+| Hold buffers of the layout | counted, with their cause | 104,040 buffers added by hold repair; by a one-in-20 sample of their paths, 85% between registers, 1.6% from data inputs, 1.1% from `rst_n`, none at a RAM pin, 12% on no timed path (see Known Issues) | `make pnr`, `make pnr-hold` |
+| Netlist equal to the RTL | each routed netlist proved | routed netlist of `make pnr`: not proved, all ten proofs refused by the checker (exit 3) because the routed netlist that the router writes with the units kept leaves a top-level net without its driver (see Known Issues). Synthesized netlists: every unit proved in place with the other units as black boxes, and the top level over the nine unit boxes, 10 of 10. The flat netlist of 457,444 cells gave no answer within 2,400 s | `make eq-routed`, `make eq-units`, `make eq` |
 | Synthesized netlist against the model | passes one top-level test | `smoke16` in full, 644,268 cycles and 28,785 beats, every beat equal to the model, in 475 s | `make gate` |
 | Control outputs after a reset from X | every control output known | RTL and synthesized netlist: 4,040 cycles after a one-edge reset, 7 reads, 25 beats, no X on any control output | `make test` (`xreset-rtl`), `make xreset-gate` |
 | Issue spacing and context isolation | proved | proved unbounded at 2 and 3 channels in CI, 22 property groups, 312 s; each proved property also runs as a concurrent assertion in the ctx unit testbench in both simulators | `make formal` |
@@ -236,25 +267,57 @@ in CI and record their verdict without failing it.
   10 dB burst at symbol 50,000 never reached the design; the case now runs
   56,000 symbols and has not been rerun. The long `hum_*` cases and the long
   phase-jump cases were not run on this revision.
-- The clock is met in synthesis with +64.4 ps and after layout with
-  +42.2 ps at the slow corner, short of the 100 ps margin aimed at. The
-  same paths moved by up to 150 ps between synthesis runs that changed other
-  units. At 45% utilisation the router left 281 spacing faults on M4 against
-  the power straps beside one RAM macro, so the core is sized for 40%. Hold
-  repair inserts many hold buffers, and the power grid step reported missing
-  M4 to M5 vias beside one RAM macro; neither has been analysed further, and
-  no IR-drop analysis has been run.
-- The routed netlist is not proved equal to the RTL. The flat netlist, of
-  which it is a layout, gave no answer within the budget in three runs: with
-  no reset (3,641 s, after the host ran out of memory), with the reset held
-  for one edge (2,280 s) and with unset registers chosen after reset
-  (2,400 s). `make eq-units` proves every unit in place instead, but those
-  netlists are synthesized with the other units as black boxes, so they are
-  not the flat netlist, which is optimised across unit boundaries, and the
-  proof does not carry over to the layout. A unit synthesized as its own
-  top takes the default interface widths (8-bit context segments), so unit
-  layouts from `make pnr PNR_BLOCKS=...` do not represent the design's units
-  either.
+- The clock is met in synthesis with +64.4 ps at the slow corner, short of
+  the 100 ps margin aimed at, and the same paths moved by up to 150 ps
+  between synthesis runs that changed other units. The synthesis of
+  `make pnr`, which keeps the units apart, estimates -309.9 ps on the
+  unbuffered fan-out of the lane mode flop of the equalizer (`square_q`),
+  which layout buffers. At 45% utilisation an earlier flat layout left 281
+  spacing faults on M4 against the power straps beside one RAM macro, so the
+  core is sized for 40%. No IR-drop analysis has been run.
+- The layout misses hold at BC by 0.6 ps on one data pin of an equalizer
+  line RAM (`wd_in[197]`), fed from an equalizer register through one
+  inverter against the macro's 50 ps hold time, so `make pnr` fails. Hold
+  repair adds 104,040 buffers, 17% of the cells of the layout (82,559 of them
+  at the clock-tree stage, for 21,398 endpoints). `make pnr-hold` read the
+  earliest path through every twentieth of them: 4,426 of 5,202 lie between
+  two registers, mostly inside one unit, where the capturing register's
+  clock comes a median 25 ps (at most 292 ps) after the launching one; 85
+  come from data inputs and 58 from `rst_n`, whose 20 ps minimum input delay
+  is taken against the clock at the port while the registers see it through
+  a tree of 526 to 547 ps; none ends at a RAM pin; 633 lie on no timed path.
+  The count therefore comes from the many short register-to-register paths
+  of the pipeline at the fast corner, not from the ports or the reset. A
+  first layout of the same flow, with another macro placement, had a tree
+  of 332 to 593 ps with 261 ps of skew and 44,418 hold buffers, and met hold
+  with +11.5 ps. Why the balanced tree of this run needs more than twice as
+  many has not been analysed.
+- The power grid was first short of vias beside the RAM macros. The macro
+  grids of the kit keep a 2 um halo, and a VSS strap that lay partly inside
+  the halo of one macro lost 47 of its vias down to the M2 rails. In another
+  placement an M5 strap lay across the edge of one macro and its 61 vias to
+  the macro's M4 supply pins could not be made, as the earlier flat layout
+  reported. The macro grid now has no halo, and each macro is moved sideways
+  by less than half a strap pitch so that no strap crosses its edges
+  (`syn/pnr/grid.tcl`, `syn/pnr/macro_snap.tcl`).
+- No netlist of a layout is proved equal to the RTL. `make eq-routed` was
+  run on the routed netlist of this revision's `make pnr`, and the checker
+  refused every one of its ten cut netlists (exit 3) because a top-level net
+  that feeds the `slot.slot` inputs of the units has no driver in the
+  netlist. The router rebuffered that bit of the context store's output in
+  the top level, and the netlist that it writes with the units kept leaves
+  the end of the new buffer chain unconnected to the net that the units
+  read, while the layout's own checks report no open and no unrouted net. A first
+  layout had also left 13 unit outputs that the receiving unit does not
+  read without a driver; `syn/pnr/keep_unit_outputs.tcl` cured that. The
+  fix still to be made is to write the unit netlists from the router's flat
+  connectivity, or to stop rebuffering across unit ports. The flat netlist
+  gave no answer within the budget in three runs: with no reset (3,641 s,
+  after the host ran out of memory), with the reset held for one edge
+  (2,280 s) and with unset registers chosen after reset (2,400 s). A unit
+  synthesized as its own top takes the default interface widths (8-bit
+  context segments), so unit layouts from `make pnr PNR_BLOCKS=...` do not
+  represent the design's units.
 - A failing group of the context-store proof ends without a trace, because
   the witness conversion of the proof tool fails on a model with assertions
   removed; the all-assertions task (`make formal FORMAL_TASKS=ch3`) gives
