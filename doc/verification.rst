@@ -861,29 +861,24 @@ the model beat for beat.
 Test              Target missed
 ================  ==============================================================
 mer_cl1_ci        256-QAM at 7 MBd never locks (Section 4.6)
-mer_cl2_ci        256-QAM at 7 MBd and at 1 MBd never lock
+mer_cl2_ci        256-QAM at 7 MBd never locks
 mer_cl3_ci        256-QAM at 7 MBd never locks, and the MER register of 64-QAM
-                  at 1 MBd reads 0.59 dB below the reference
-mer_refl_ci       256-QAM and 64-QAM at 7 MBd never lock
-mer_micro_ci      256-QAM at 7 MBd never locks, and the MER register of
-                  256-QAM at 1 MBd reads 0.51 dB below the reference
-pullin_ci         the 256-QAM channel at -2 % never locks within the run of
-                  50,000 symbols. The other 15 lock after 3,073 to 30,144
+                  at 1 MBd reads 30.56 dB, 0.59 dB below the reference
+mer_refl_ci       256-QAM at 7 MBd never locks
+mer_micro_ci      256-QAM at 7 MBd never locks
 fm_ci             the 1 MBd channel with FM never locks, so its MER pair has
                   no beats
 echo_sweep_ci     the 256-QAM channels at +5 % and -5 % never lock. The 64-QAM
-                  channels lock after 19,592 and 30,885 symbols
+                  channels lock after 13,313 and 29,880 symbols
 phase_jump_ci     4 of the 8 jumps at 256-QAM are reported (1 and 3 on the two
                   channels), none with a direction. At 16-QAM all 8 are
                   reported, 1 with a direction, which is right. No false alarm
 level_step_ci     the two channels stepped once locked leave LOCKED at beat
                   19,030, when the freeze of the step reaches its longest
-                  length (1,024 symbols), and relock through COLD. The 1 MBd
-                  channel stepped in acquisition locks after 22,529 symbols,
-                  beyond its bound
+                  length (1,024 symbols)
 hum_ci            the square hum takes the channel out of lock at both rates,
-                  at beat 12,959 at 7 MBd and 5,305 at 1 MBd. The MER cost of
-                  every hum is at most 0.48 dB
+                  at beat 12,959 at 7 MBd and 5,295 at 1 MBd. The MER cost of
+                  every sine and triangle hum is at most 0.22 dB
 fm_impulse1_ci    neither 1 MBd channel leaves ACQUIRE under the FM
 burst_warm_ci     the 64- and 256-QAM channels at 7 MBd fail the warm attempt
                   in which the burst falls and relock through COLD, so COLD
@@ -1637,10 +1632,23 @@ show that synthesis maps each unit correctly in its place in the design. They
 carry over to a layout only when the layout is made from the same netlists.
 
 Note that a unit synthesized as its own top (``make synth TOP=tqm_eq``, and
-the unit layouts of ``make pnr``) is not the unit of the design. Its
-interface ports take the default width of their interface (8 bits for a
-context segment) instead of the width set in the top level, so such a
-netlist is proved only against the same narrow RTL.
+the unit layouts of ``make pnr PNR_BLOCKS=...``) is not the unit of the
+design. Its interface ports take the default width of their interface
+(8 bits for a context segment) instead of the width set in the top level, so
+such a netlist is proved only against the same narrow RTL.
+
+``make eq-routed`` carries the unit proofs over to the layout. ``make pnr``
+synthesizes the design with the nine units kept as modules, each built in
+its place with the ports of its RTL, and lays it out with the modules kept,
+so the routed netlist holds the top level and the nine units apart. For each
+row of ``make eq-units``, ``syn/unit_netlist.py`` cuts the routed netlist
+down to the routed top level and the routed unit, and gives the other
+instances the names of the boxes in that row's reference. The proof then
+runs as in ``make eq-units``, with the stages of the synthesis of
+``make pnr`` as hints. The row ``top`` proves the routed top level over all
+nine boxes. Together the ten proofs cover every cell of the routed netlist
+but the physical cells (fill, taps and end caps), which the router leaves
+out of the netlist.
 
 6.2 Gate-Level Test
 -------------------
@@ -1692,10 +1700,9 @@ without the reset edge fails on both, with ``m_axis_tvalid`` and ``irq`` at X.
 -----------
 
 The results are listed below. The flat netlist is that of ``make synth``
-(455,851 cells and 96,546 registers on revision 2ed81ec, 457,444 cells on this
-revision), and the routed one is a layout trial of the slicer unit alone,
-proved with ``TOP=tqm_slc`` and ``EQ_NETLIST`` naming it. The gate-level and
-reset rows were run on this revision. The runs shared the host with other
+(455,851 cells and 96,546 registers on revision 2ed81ec, 457,444 cells on revision
+6173629). The gate-level and reset rows were run on revision 6173629 and not
+rerun on this one. The runs shared the host with other
 work, so their times are only a guide.
 
 ==================  ======================================  ===================
@@ -1711,9 +1718,10 @@ netlist             (exit 2) within a budget of 2,280 s
                     2,400 s budget on two threads, peak
                     6.1 GB, because no relation between
                     the registers was found
-equivalence,        proved equal to the RTL of ``tqm_slc``  ``make eq``
-routed slicer       in 5 s, 2,980 instances with fill and
-                    tap cells
+equivalence,        not proved, which fails: the checker    ``make eq-routed``
+routed netlist      refused all ten cut netlists (exit 3),
+                    because a top-level net has no driver
+                    in the routed netlist
 gate-level test     ``smoke16`` in full, 644,268 cycles      ``make gate``
                     and 28,785 beats, every beat equal to
                     the model, the same counts as the RTL,
@@ -1724,7 +1732,7 @@ reset from X,       the same counts, no X, in 106 s         ``make xreset-gate``
 netlist
 ==================  ======================================  ===================
 
-The proofs of ``make eq-units`` on this revision are listed below, one run at
+The proofs of ``make eq-units`` on revision 6173629 are listed below, one run at
 a time on one thread of a shared host. The cells are those of each run's
 netlist, which holds the unit and the top level (7,275 cells with every unit
 as a box). Every run passed with exit 0, with the eight or nine boxes
@@ -1746,9 +1754,58 @@ tqm_sup       15,127    pass    13
 top           7,275     pass    7
 ============  ========  ======  =======
 
-The routed slicer of the table above was laid out from the slicer as its own
-top, so its context segment is 8 bits wide instead of 86, and that proof
-does not cover the slicer of the design.
+The runs of ``make eq-routed`` on the routed netlist of ``make pnr`` of this
+revision are listed below. The cells are the cell instances of each cut
+netlist, the unit and the routed top level with the other units as boxes.
+Every run ended within 2 s with exit 3, because the net that carries one bit
+of the context store's ``slot.slot`` output to the other units has no driver
+in the top level. The router rebuffered that bit there, and the netlist that
+it writes with the units kept leaves the end of the buffer chain apart from
+the net that the units read. No proof has therefore been made on a routed
+netlist.
+
+============  ========  ==============
+Unit          Cells     Result
+============  ========  ==============
+tqm_reg       91,253    fail, exit 3
+tqm_ctx       128,257   fail, exit 3
+tqm_car_mix   49,526    fail, exit 3
+tqm_tim       68,857    fail, exit 3
+tqm_agc       47,278    fail, exit 3
+tqm_eq        184,749   fail, exit 3
+tqm_car       176,968   fail, exit 3
+tqm_slc       31,852    fail, exit 3
+tqm_sup       34,102    fail, exit 3
+top           26,211    fail, exit 3
+============  ========  ==============
+
+6.5 Layout Checks
+-----------------
+
+``make pnr`` lays out the whole design at 2083 ps with the units kept as
+modules and fails unless every check below passes on the routed layout. The
+hold buffers are counted, and ``make pnr-hold`` reads the earliest path
+through every twentieth of them at BC and counts them by the kind of their
+start and end. The results on the RTL of revision 6173629 are listed below. The layout
+fails on hold at BC, by 0.6 ps on one data pin of an equalizer line RAM.
+
+==================  ======================================  ===================
+Check               Result                                  Make target
+==================  ======================================  ===================
+setup at WC and BC  +74.9 ps and +535.5 ps                  ``make pnr``
+hold at BC and WC   -0.6 ps (fails) and +5.8 ps             ``make pnr``
+routing             0 DRC violations, 0 unrouted nets,      ``make pnr``
+                    0 opens
+power grid          every VDD and VSS shape and supply pin  ``make pnr``
+                    connected, 0 grid vias left out, at
+                    least 88 vias per net on every RAM
+                    macro
+hold buffers        104,040 of 602,661 cells. Of a sample   ``make pnr``,
+                    of 5,202: 4,426 between registers, 85   ``make pnr-hold``
+                    from data inputs, 58 from ``rst_n``,
+                    none at a RAM pin, 633 on no timed
+                    path
+==================  ======================================  ===================
 
 7 Context Store Proof
 =====================
