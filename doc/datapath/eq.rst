@@ -332,20 +332,20 @@ and the table below gives them for rates below 2.5 MBd and from 2.5 MBd up.
 The same values are used by the top-level tests and by the floating-point
 receiver.
 
-=====  =========  ===========  ===========  ===============
-M      Rate       main_tap     dfe_limit    dfe_cma_shift
-=====  =========  ===========  ===========  ===============
-16     < 2.5 MBd  10           32 (0.125)   4
-16     >= 2.5 MBd 4            32 (0.125)   4
-32     < 2.5 MBd  10           32 (0.125)   6
-32     >= 2.5 MBd 4            32 (0.125)   6
-64     < 2.5 MBd  10           32 (0.125)   8
-64     >= 2.5 MBd 4            32 (0.125)   8
-128    < 2.5 MBd  10           32 (0.125)   10
-128    >= 2.5 MBd 4            32 (0.125)   10
-256    < 2.5 MBd  10           32 (0.125)   14
-256    >= 2.5 MBd 12           32 (0.125)   16
-=====  =========  ===========  ===========  ===============
+=====  ==========  ===========  ===========  ===============
+M      Rate        main_tap     dfe_limit    dfe_cma_shift
+=====  ==========  ===========  ===========  ===============
+16     < 2.5 MBd   10           32 (0.125)   4
+16     >= 2.5 MBd  4            32 (0.125)   4
+32     < 2.5 MBd   10           32 (0.125)   6
+32     >= 2.5 MBd  4            32 (0.125)   6
+64     < 2.5 MBd   10           32 (0.125)   8
+64     >= 2.5 MBd  4            32 (0.125)   8
+128    < 2.5 MBd   10           32 (0.125)   10
+128    >= 2.5 MBd  4            32 (0.125)   10
+256    < 2.5 MBd   10           32 (0.125)   14
+256    >= 2.5 MBd  12           32 (0.125)   16
+=====  ==========  ===========  ===========  ===============
 
 At 7 MBd a main tap of 4 leaves 5.5 symbols of FFE behind the main path, so
 CMA can remove echoes of several symbols before the DFE has learned them.
