@@ -339,13 +339,16 @@ module tqm_ctx_chk
     end
   end
 
+  // A read valid is held low in reset. The reset term also covers an edge at
+  // which a one-cycle reset ends, where the disable condition is already off.
   for (genvar p = 0; p < NumPort; p++) begin : g_port
     a_read_valid :
-    assert property (@(posedge clk) disable iff (!rst_n) port_rd_valid[p] == rec_valid[PortRd[p]+1]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      port_rd_valid[p] == (rec_valid[PortRd[p]+1] && rst_n));
 
     a_read_row :
     assert property (@(posedge clk) disable iff (!rst_n)
-      rec_valid[PortRd[p]+1] && read_known[p] |-> rd_data[p] == read_want[p]);
+      rec_valid[PortRd[p]+1] && rst_n && read_known[p] |-> rd_data[p] == read_want[p]);
   end
 
   for (genvar c = 0; c < Channels; c++) begin : g_saved

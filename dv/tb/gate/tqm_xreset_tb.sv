@@ -31,7 +31,7 @@ module tqm_xreset_tb;
   localparam logic [11:0] AddrUnmapped = 12'h0FC;
 
   localparam logic [31:0] IdValue = 32'h5451_414D;
-  localparam logic [31:0] ModeReset = 32'h0000_0404;
+  localparam logic [31:0] ModeReset = 32'h1620_0404;
   localparam logic [31:0] ModeQam64 = 32'h0000_0402;
   localparam logic [31:0] IrqCauseTest = 32'h0000_0001;
 
