@@ -162,11 +162,11 @@ come from an older structure and were not rerun.
 | Output beats against the bit-exact model | every beat of every channel | every beat of the 39 top-level CI tests and of the 13 known tests matched | `make test` |
 | Setup slack at 2083 ps, ASAP7 slow corner | no negative slack | +13.3 ps worst, no failing endpoint, 470,993 cells, 101,122 registers, 98,271 um^2 | `make synth` |
 | Layout at 2083 ps, whole design with the units kept, setup and hold at WC and BC, on the RTL of revision 6173629 | every net routed, no router DRC violation, no negative slack | missed by 0.6 ps of hold at BC on one RAM data pin, so `make pnr` fails (see Known Issues). 602,661 cells and 18 RAM macros, 107,014 um^2 at 44.8% utilisation; setup +74.9 ps (WC) and +535.5 ps (BC), hold -0.6 ps (BC) and +5.8 ps (WC); 0 DRC violations, 0 unrouted nets, 0 opens; 2,526 s on four cores of a shared host | `make pnr` |
-| Power grid of the layout | every supply pin of the cells and macros on the grid | every VDD and VSS shape and pin connected, no grid via left out, every RAM macro reached by at least 88 vias per supply net | `make pnr` |
-| Hold buffers of the layout | counted, with their cause | 104,040 buffers added by hold repair; by a one-in-20 sample of their paths, 85% between registers, 1.6% from data inputs, 1.1% from `rst_n`, none at a RAM pin, 12% on no timed path (see Known Issues) | `make pnr`, `make pnr-hold` |
-| Netlist equal to the RTL | each routed netlist proved | routed netlist of `make pnr`: not proved, all ten proofs refused by the checker (exit 3) because the routed netlist that the router writes with the units kept leaves a top-level net without its driver (see Known Issues). Synthesized netlists: every unit proved in place with the other units as black boxes, and the top level over the nine unit boxes, 10 of 10. The flat netlist of 457,444 cells gave no answer within 2,400 s | `make eq-routed`, `make eq-units`, `make eq` |
-| Synthesized netlist against the model | passes one top-level test | `smoke16` in full, 644,268 cycles and 28,785 beats, every beat equal to the model, in 475 s | `make gate` |
-| Control outputs after a reset from X | every control output known | RTL and synthesized netlist: 4,040 cycles after a one-edge reset, 7 reads, 25 beats, no X on any control output | `make test` (`xreset-rtl`), `make xreset-gate` |
+| Power grid of the layout (RTL of 6173629) | every supply pin of the cells and macros on the grid | every VDD and VSS shape and pin connected, no grid via left out, every RAM macro reached by at least 88 vias per supply net | `make pnr` |
+| Hold buffers of the layout (RTL of 6173629) | counted, with their cause | 104,040 buffers added by hold repair; by a one-in-20 sample of their paths, 85% between registers, 1.6% from data inputs, 1.1% from `rst_n`, none at a RAM pin, 12% on no timed path (see Known Issues) | `make pnr`, `make pnr-hold` |
+| Netlist equal to the RTL | each routed netlist proved | routed netlist of `make pnr` on the RTL of revision 6173629: not proved, all ten proofs refused by the checker (exit 3) because the routed netlist that the router writes with the units kept leaves a top-level net without its driver (see Known Issues). Synthesized netlists of revision 6173629: every unit proved in place with the other units as black boxes, and the top level over the nine unit boxes, 10 of 10. Neither was rerun on this revision. The flat netlist of 457,444 cells gave no answer within 2,400 s | `make eq-routed`, `make eq-units`, `make eq` |
+| Synthesized netlist against the model (6173629) | passes one top-level test | not rerun on this revision. On revision 6173629: `smoke16` in full, 644,268 cycles and 28,785 beats, every beat equal to the model, in 475 s | `make gate` |
+| Control outputs after a reset from X | every control output known | RTL of this revision and synthesized netlist of revision 6173629: 4,040 cycles after a one-edge reset, 7 reads, 25 beats, no X on any control output | `make test` (`xreset-rtl`), `make xreset-gate` |
 | Issue spacing and context isolation | proved | proved unbounded at 2 and 3 channels in CI, 22 property groups, 312 s; each proved property also runs as a concurrent assertion in the ctx unit testbench in both simulators | `make formal` |
 | Line and branch coverage of `rtl/` | 90% and every cover point | 99.7% of lines (1,237 of 1,241), 95.5% of branches (762 of 798), every cover point hit | `make coverage` |
 | Mutant table, 30 rows | every fault caught, at most two waived | 27 caught, 1 proved equivalent (M018, proof rerun on this revision), 2 waived | `make mutants` |
