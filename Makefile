@@ -236,17 +236,20 @@ PNR_CONFIG := syn/pnr/config.mk
 PNR_CORES  ?= 4
 
 # Every block is taken as far as it goes before the check reads them all.
+# make pnr fails if a block failed or did not run, whatever the check found.
 pnr:
-	@$(MAKE) --no-print-directory -k $(PNR_BLOCKS:%=pnr-%); \
-	python3 syn/pnr/pnr_report.py $(PNR_BLOCKS:%=$(PNR_DIR)/%)
+	@$(MAKE) --no-print-directory -k $(PNR_BLOCKS:%=pnr-%); status=$$?; \
+	python3 syn/pnr/pnr_report.py $(PNR_BLOCKS:%=$(PNR_DIR)/%); report=$$?; \
+	[ $$status -eq 0 ] && [ $$report -eq 0 ]
 
+# The results of an earlier run are removed before any step, so that a run
+# that stops early leaves nothing for the check to read.
 pnr-%:
+	@rm -rf $(PNR_DIR)/$*
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
 	@$(MAKE) --no-print-directory synth TOP=$* SDC=$(SDC) SYNTH_DIR=$(PNR_DIR)/$*/synth \
 	  SYNTH_THREADS=$(PNR_CORES) SYNTH_PARAMETERS="$(UNIT_PARAMETERS_$*)" \
 	  SYNTH_KEEP="$(if $(filter $(TOP),$*),$(PNR_KEEP))" SYNTH_STAGES=$(PNR_DIR)/$*/synth/stages > /dev/null
-	@rm -rf $(PNR_DIR)/$*/flow $(PNR_DIR)/$*/status.txt $(PNR_DIR)/$*/seconds.txt \
-	  $(PNR_DIR)/$*/routed.v
 	@mkdir -p $(PNR_DIR)/$*/flow
 	@echo "pnr: $* started"
 	@start=$$SECONDS; \

@@ -71,6 +71,11 @@ def check_block(folder):
     figures = {"block": block}
     faults = []
 
+    # A block that stopped ahead of the flow, in synthesis or at a missing
+    # setting, has no status and no figures.
+    if not (folder / "status.txt").is_file():
+        return figures, ["no status, the flow did not run"]
+
     sources = (
         ("status", lambda: read_number(folder / "status.txt")),
         ("seconds", lambda: read_number(folder / "seconds.txt")),
