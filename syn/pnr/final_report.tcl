@@ -56,6 +56,12 @@ foreach net [$block getNets] {
 puts $summary [format "unrouted     %d" $unrouted]
 
 # -----------------------------------------------------------------------------
+# Top-level nets of the written netlist
+# -----------------------------------------------------------------------------
+source [file join [file dirname [info script]] unit_inputs.tcl]
+puts $summary [format "unit_net_faults %d" [unit_net_faults]]
+
+# -----------------------------------------------------------------------------
 # Slack at each corner, picoseconds
 # -----------------------------------------------------------------------------
 foreach corner $::env(CORNERS) {

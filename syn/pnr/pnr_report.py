@@ -13,7 +13,7 @@ CORNERS = ("WC", "BC")
 # Figures that every block must report
 GRID_KEYS = ("grid_faults_VDD", "grid_faults_VSS", "grid_failed_vias", "grid_macros_unfed")
 REQUIRED_KEYS = ("cells", "macros", "area", "utilisation", "unrouted", "opens",
-                 "hold_buffers") + GRID_KEYS + tuple(
+                 "unit_net_faults", "hold_buffers") + GRID_KEYS + tuple(
     f"{check}_{corner}" for corner in CORNERS for check in ("setup", "hold"))
 
 COLUMNS = (
@@ -29,6 +29,7 @@ COLUMNS = (
     ("drc", "DRC", "{:.0f}"),
     ("unrouted", "unrouted", "{:.0f}"),
     ("opens", "opens", "{:.0f}"),
+    ("unit_net_faults", "net faults", "{:.0f}"),
     ("grid", "grid faults", "{:.0f}"),
     ("hold_buffers", "hold bufs", "{:,.0f}"),
     ("seconds", "run s", "{:.0f}"),
@@ -104,6 +105,9 @@ def check_block(folder):
         faults.append(f"{figures['unrouted']:.0f} unrouted nets")
     if figures.get("opens", 0) > 0:
         faults.append(f"{figures['opens']:.0f} opens in the wiring")
+    if figures.get("unit_net_faults", 0) > 0:
+        faults.append(f"{figures['unit_net_faults']:.0f} top-level nets of the netlist without "
+                      "exactly one driver or on more than one flat net")
     if figures.get("drc", 0) > 0:
         faults.append(f"{figures['drc']:.0f} router DRC violations")
     if all(key in figures for key in GRID_KEYS):

@@ -5,3 +5,5 @@
 set pnr_scripts [file dirname [info script]]
 source $pnr_scripts/data_paths_only.tcl
 source $pnr_scripts/keep_unit_outputs.tcl
+source $pnr_scripts/unit_inputs.tcl
+note_top_nets
