@@ -55,5 +55,6 @@ export POST_FLOORPLAN_TCL    = $(PNR_SCRIPTS)all_paths.tcl
 export PRE_GLOBAL_PLACE_TCL  = $(PNR_SCRIPTS)data_paths_only.tcl
 export POST_MACRO_PLACE_TCL  = $(PNR_SCRIPTS)macro_snap.tcl
 export POST_PDN_TCL          = $(PNR_SCRIPTS)grid_vias.tcl
+export PRE_CTS_TCL           = $(PNR_SCRIPTS)clock_roots.tcl
 export PRE_FINAL_REPORT_TCL  = $(PNR_SCRIPTS)final_netlist.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_SCRIPTS)final_report.tcl
