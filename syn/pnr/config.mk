@@ -42,6 +42,14 @@ export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
 
 # -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+# Hold is repaired on estimated wires, and the extracted wires of two routed
+# layouts left ends 0.6 and 1.4 ps short at BC, one of them at a RAM data pin
+# with its 50 ps hold time. Repair aims 5 ps past zero to cover that.
+export HOLD_SLACK_MARGIN = 5
+
+# -----------------------------------------------------------------------------
 # Hooks
 # -----------------------------------------------------------------------------
 # The reset input fans out to every register and has no buffer tree until
