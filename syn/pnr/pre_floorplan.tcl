@@ -5,5 +5,7 @@
 set pnr_scripts [file dirname [info script]]
 source $pnr_scripts/data_paths_only.tcl
 source $pnr_scripts/keep_unit_outputs.tcl
+source $pnr_scripts/unit_outputs.tcl
 source $pnr_scripts/unit_inputs.tcl
+hold_unit_outputs
 note_top_nets

@@ -1,0 +1,38 @@
+# =============================================================================
+# unit_outputs.tcl : drivers of unit outputs kept through the floorplan
+# =============================================================================
+
+# The floorplan stage removes logic whose outputs nothing reads, and with the
+# units kept as modules that reaches across unit ports. tqm_tim does not read
+# seg.rd_data[55:53], so the read path of those bits in the context store
+# was removed, then its write path, and then the drivers of
+# seg.wr_data[55:53] in tqm_tim, which left outputs of both units undriven.
+# Every driver of a unit output is therefore kept while the floorplan stage
+# runs and released after it, so that later steps may still size it.
+proc hold_unit_outputs {} {
+  set held {}
+  foreach unit_inst [[[ord::get_db_block] getTopModule] getChildren] {
+    foreach pin [$unit_inst getModITerms] {
+      set inner [$pin getChildModNet]
+      if {[[$pin getChildModBTerm] getIoType] ne "OUTPUT" || $inner eq "NULL"} {
+        continue
+      }
+      foreach iterm [$inner getITerms] {
+        set inst [$iterm getInst]
+        if {[$iterm isOutputSignal] && ![$inst isDoNotTouch]} {
+          $inst setDoNotTouch 1
+          lappend held $inst
+        }
+      }
+    }
+  }
+  set ::unit_output_drivers $held
+  puts "unit_outputs: [llength $held] drivers of unit outputs held"
+}
+
+proc release_unit_outputs {} {
+  foreach inst $::unit_output_drivers {
+    $inst setDoNotTouch 0
+  }
+  puts "unit_outputs: [llength $::unit_output_drivers] drivers of unit outputs released"
+}
