@@ -70,11 +70,12 @@ metrics of the channel's previous symbol.
 
 A symbol is frozen when ``gate.freeze`` of its slot is high. The new count
 is t = ``timer`` + 1, saturated at 2^24 - 1, on a symbol that is not frozen,
-and t = ``timer`` on a frozen one. Every test of a count uses t. All comparisons are unsigned. A window is a symbol with
-``mer_new`` set, and a window reaches the lock MER when ``mer_db`` >=
-``lock_mer``. The following table gives the exits of each state s in
-order of precedence. The first row that holds gives the next state s', and
-a state without such a row is kept.
+and t = ``timer`` on a frozen one. Every test of a count uses t. All
+comparisons are unsigned, but ``lock_mer`` - 768 is a signed difference. A
+window is a symbol with ``mer_new`` set, and a window reaches the lock MER
+when ``mer_db`` >= ``lock_mer``. The following table gives the exits of
+each state s in order of precedence. The first row that holds gives the
+next state s', and a state without such a row is kept.
 
 =======  ===============================================================  =======
 s        Condition                                                        s'
@@ -156,10 +157,10 @@ The unit writes for the next symbol of the channel:
   after every loss of lock carries FIRST
 
 A ``restart`` pulse of the mode interface sets the channel's mode flops to
-the modes of ACQUIRE, with ``freeze``, ``save`` and ``first`` clear. The
-context store runs a restart only when the channel is out of flight, and
-the next slot of the channel carries ``init``. After reset every channel
-holds the modes of OFF.
+the modes of ACQUIRE, with ``freeze``, ``reseed``, ``save``, ``restore``
+and ``first`` clear. The context store runs a restart only when the channel
+is out of flight, and the next slot of the channel carries ``init``. After
+reset every channel holds the modes of OFF.
 
 Status and Events
 ~~~~~~~~~~~~~~~~~
