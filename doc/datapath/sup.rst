@@ -235,15 +235,15 @@ Lock Time Bound
 
 On plain AWGN at zero carrier offset, at the Es/N0 of the SER tests and
 within 400 ppm of the nominal symbol rate, the first sweep position is the
-right one. A channel then reaches LOCKED in its first attempt, so the lock
-time from a cold start is the ACQUIRE time up to the hand-over plus the
-TRACK time up to the first window at the lock MER. The ACQUIRE time is
-bounded by the 2,048-symbol minimum and, at 16-, 64- and 256-QAM, by the
-frequency detector's lock run. The following table
-gives the bound for each constellation, counted in symbols from the
-channel's first symbol in ACQUIRE to the first symbol with the state
-LOCKED. At 32- and 128-QAM the hand-over does not wait for the detector,
-so their bounds follow from the same terms as those of 16- and 64-QAM.
+right one. A lock in the first attempt then takes the ACQUIRE time up to
+the hand-over plus the TRACK time up to the first window at the lock MER.
+The ACQUIRE time is bounded by the 2,048-symbol minimum and, at 16-, 64- and
+256-QAM, by the frequency detector's lock run. The following table gives
+the bound of a lock in the first attempt for each constellation, counted in
+symbols from the channel's first symbol in ACQUIRE to the first symbol with
+the state LOCKED. At 32- and 128-QAM the hand-over does not wait for the
+detector, so their bounds follow from the same terms as those of 16- and
+64-QAM.
 
 =========  ====  ================
 Code       M     Lock time bound
@@ -254,6 +254,13 @@ Code       M     Lock time bound
 3          128   12,288
 4          256   16,384
 =========  ====  ================
+
+A channel that enters TRACK with an unconverged output can instead settle
+in the false decision-directed equilibrium of the Transitions section. It
+then falls back to ACQUIRE at the first window with t >= 3072 (t >= 4096 at
+256-QAM) and starts a new attempt, so each fall-back adds the ACQUIRE time
+of the failed attempt and less than 4,096 symbols of TRACK (5,120 at
+256-QAM) to the lock time.
 
 Every constellation uses ``track_timeout`` = 32 (8,192 symbols),
 ``hangover`` = 48 symbols, which covers the matched filter, the FFE and
