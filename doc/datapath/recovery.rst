@@ -190,8 +190,10 @@ while C < K_f, and without the F term from then on. The aid shift a_f is
 10 for 16- and 64-QAM and 11 for 256-QAM. An integrator in cycles per
 symbol at 2^-32 then moves by df 2^-a_f per symbol, a time constant of
 1,024 or 2,048 symbols against the 16-symbol average of F, so the aid is
-stable and pulls in the offset of up to 2% of the symbol rate that the
-sweep leaves well within the dwell of a position.
+stable. C passes K_f at offsets below about 1/19 of the symbol rate as soon
+as the equalizer has formed the fourth-power line, so at the offset of up
+to 2% of the symbol rate that the sweep leaves, the aid acts only while the
+line forms and the carrier loop must pull in the rest on its own.
 
 The aid is withheld near lock because the detector is a poor fine
 estimator. With the aid closed on a clean 256-QAM signal at 31.4 dB, the
@@ -358,10 +360,11 @@ that of the channel's previous symbol.
 Default Sweep
 ^^^^^^^^^^^^^
 
-The detector with its frequency aid pulls in an offset of 2% of the symbol
-rate from any position, so the step is 4% of the symbol rate and the range
-16%, and the positions 0, +-4, +-8, +-12 and +-16% leave at most 2% for the
-aid at any offset within +-18%. The following table gives the defaults.
+The step is 4% of the symbol rate and the range 16%, so the positions at
+0, +-4, +-8, +-12 and +-16% leave at most 2% of the symbol rate at any
+offset within +-18%. The frequency aid ends before it has pulled in that residual
+(see Frequency Aid), so the carrier loop must pull in up to 2% on its own.
+The following table gives the defaults.
 
 ==========  ============  ==================================================
 Field       Default       Value
@@ -375,16 +378,22 @@ The dwell count leaves a position after 8,192 symbols of ACQUIRE without
 ``fd_lock`` and after 16,384 symbols with it, so ACQUIRE lasts at most
 16,384 symbols at a position. A failed position costs at most that, plus a
 TRACK timeout of 8,192 symbols and the COLD slot, 24,577 symbols in all (a
-position left by dwell expiry costs at most 16,385). At
-the right position the hand-over comes within the same 16,384 symbols, and
-TRACK reaches LOCKED within its timeout. The worst cases are:
+position left by dwell expiry costs at most 16,385). A right position is
+one from which the carrier loop pulls in the residual offset. There the
+hand-over comes within the same 16,384 symbols, and TRACK reaches LOCKED
+within its timeout. The worst cases are:
 
-* \|offset\| <= 5%: the right position is one of the first three (0, +4,
-  -4%), so 2 x 24,577 + 16,384 + 8,192 = 73,730 symbols, within 100,000.
-* \|offset\| <= 18%: the right position is at most the ninth, so
+* \|offset\| <= 5%, with a right position among the first three (0, +4,
+  -4%): 2 x 24,577 + 16,384 + 8,192 = 73,730 symbols, within 100,000.
+* \|offset\| <= 18%, with a right position among the first nine:
   8 x 24,577 + 16,384 + 8,192 = 221,192 symbols, within 400,000.
 
 A skip bit only shortens a later pass, so neither bound depends on it.
+The loop on its own pulls in about 1% of the symbol rate at 32-QAM and
+0.25% at 128-QAM, and at 256-QAM it misses part of the channels at +-2.5%
+and +-5% (Pull-in Results in the verification plan). An offset beyond the
+loop's pull-in from every position has no right position, and no lock time
+bound holds for it.
 
 Phase-Jump Detector
 ~~~~~~~~~~~~~~~~~~~

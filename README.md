@@ -218,8 +218,11 @@ in CI and record their verdict without failing it.
 - On revision 6173629, 256-QAM missed its pull-in at some offsets: -5% and
   -2.5% at 7 MBd in `pullin5`, +2.5% at 7 MBd and -5% at 1 MBd in
   `pullin5_all_*`, +18% at 1 MBd in `pullin18` and at 7 MBd in
-  `pullin18_all_7`. On this revision every channel of `pullin_ci` locks
-  within its bound, but the long pull-in cases were not rerun.
+  `pullin18_all_7`. The frequency aid ends once the detector's coherence
+  passes its lock threshold, which it does below about 5% of Rs, so the up
+  to 2% of Rs that the sweep leaves rests on the carrier loop alone. On this
+  revision every channel of `pullin_ci` locks within its bound, but the long
+  pull-in cases were not rerun.
 - The acquisition rules of the revised plan beyond the equalizer are not
   built: the sweep in windows, whose fine positions only preset the fine
   loop and whose window steps alone restart the equalizer; the snapshot of
