@@ -265,7 +265,8 @@ step s = ``cfg.sweep.step`` and
 so the positions visit 0, +s, -s, +2s, -2s and so on. A pass ends at the last
 position whose offset magnitude does not exceed the range R =
 ``cfg.sweep.range``, or at p = 31, and the next pass starts again at p = 0.
-With s = 0, or R < s, the sweep stays at position 0.
+With s = 0 every position has offset 0, and with R < s the sweep stays at
+position 0.
 
 The sweep fields are used in cycles per symbol, not in the units of the
 shared package. The following table gives their units.
