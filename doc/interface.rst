@@ -218,11 +218,14 @@ Offset  Name          Fields                                       Reset
 
 The reset values are the presets of the reset mode, 256-QAM on matched-filter
 bank 0 at Fs/Rs of 4, as the unit chapters of the Datapath Specification give
-them. QAM codes are 0 for 16-QAM, 1 for 32-QAM, 2 for 64-QAM, 3 for 128-QAM and 4
-for 256-QAM. A write of MODE with QAM above 4, or with 1 or 3 in a build
-without the cross constellations, is refused with ``pslverr``. A write of
-TIM_STEP outside 1.25 to 10 samples (0x01400000 to 0x0A000000) is refused in
-the same way. CAR_GAIN holds the carrier loop preset for w_n T = 0.015, which
+them, except MAIN_TAP and DFE_CMA_SHIFT, whose reset values (4 and 22) are no
+preset and which software writes from the presets for its symbol rate.
+SWEEP_RANGE and SWEEP_DWELL reset to 0, which holds the sweep offset at 0,
+and not to the default sweep. QAM codes are 0 for 16-QAM, 1 for 32-QAM, 2
+for 64-QAM, 3 for 128-QAM and 4 for 256-QAM. A write of MODE with QAM above
+4, or with 1 or 3 in a build without the cross constellations, is refused
+with ``pslverr``. A write of TIM_STEP outside 1.25 to 10 samples
+(0x01400000 to 0x0A000000) is refused in the same way. CAR_GAIN holds the carrier loop preset for w_n T = 0.015, which
 the carrier unit widens in LOCKED and WARM by its own shift changes. ACQ_ERR
 reads back as written, but the sequencer no longer uses it. The unit chapters
 of the Datapath Specification give the meaning of every field and the presets
