@@ -126,8 +126,9 @@ wait state, so ``pready`` is high in the access phase. A write with any strobe
 low, a write to a read-only register, a read of a write-only register, and any
 access to an unmapped address complete with ``pslverr`` and change nothing,
 and such a read returns zero. An address whose two low bits are not zero is
-unmapped. A write of an unsupported value is refused in the same way. Reserved bits
-read as zero.
+unmapped. A write of an unsupported value is refused in the same way.
+Reserved bits read as zero, and a write ignores them. A write takes effect
+at the clock edge that ends its access phase.
 
 Map
 ---
@@ -272,7 +273,8 @@ Interrupts
 IRQ_STATUS collects one cause per event type over all channels, and the
 channel's STICKY word and counters tell which channel raised it. ``irq`` is
 high while any cause is set and enabled. It is registered, so it follows a
-cause by one cycle.
+cause by one cycle. After a write of IRQ_STATUS, IRQ_ENABLE or IRQ_SET it
+takes its new level from the second cycle after the access phase.
 
 ===  ============  ======================================================
 Bit  Cause         Set by
