@@ -301,7 +301,8 @@ the channel and arms the capture. The next slot of that channel to write its
 coefficients fills the tap words, and the next 32 beats of the channel that
 reach the output queues fill the symbol words (a beat dropped on a full queue
 is still captured). SNAP_STATUS then shows DONE and the SNAP_DONE interrupt
-cause is set. A START while a capture is running is ignored.
+cause is set. While a capture runs, a write of SNAP_CTRL changes CHANNEL
+only, and the capture keeps its channel.
 
 The snapshot registers are listed below.
 
