@@ -423,42 +423,48 @@ Layout
 ------
 
 ``make pnr`` synthesizes each block named in ``PNR_BLOCKS`` (``tqm_top`` by
-default) on its own and takes it through the stock OpenROAD-flow-scripts
-ASAP7 flow to a routed layout and GDS. The settings of every block come from
-``syn/pnr/config.mk`` and the constraints from the SDC of the top. Setup is
-repaired and checked at the slow corner (WC) and hold at the fast corner
-(BC). The RAM macros are placed with a 2 um halo from the platform's LEF and
-Liberty views.
+default) and takes it through the stock OpenROAD-flow-scripts ASAP7 flow to a
+routed layout and GDS. The settings of every block come from
+``syn/pnr/config.mk`` and the constraints from the SDC of the top. The whole
+design is laid out as one block, with the nine units kept as modules from
+synthesis to the routed netlist, so that each routed unit can be proved
+against its RTL in place. Setup is repaired at the slow corner (WC) and hold
+at the fast corner (BC), and both are checked at both corners. The RAM macros
+are placed with a 2 um halo from the platform's LEF and Liberty views. The
+core is sized for 40 % utilisation, because at 45 % the router left M4
+spacing faults against the power straps beside one RAM macro.
 
 A block passes when the flow finishes, every signal net has a wire, the
-router's wiring check finds no open, the router's DRC report is empty, and
-neither the worst setup slack at WC nor the worst hold slack at BC is
-negative. ``syn/pnr/pnr_report.py`` prints
-these figures for every block and fails on a miss or on a figure that is
-missing or cannot be read. The routed netlist of a block that finishes is
-copied to ``build/pnr/BLOCK/routed.v`` for the equivalence check.
+router's wiring check finds no open, the router's DRC report is empty, every
+supply shape and pin of the cells and macros is connected to the power grid
+with every planned grid via placed, and no worst setup or hold slack at WC or
+BC is negative. ``syn/pnr/pnr_report.py`` prints these figures for every
+block and fails on a miss or on a figure that is missing or cannot be read.
+The routed netlist of a block that finishes is copied to
+``build/pnr/BLOCK/routed.v`` for the equivalence check.
 
-The whole design is taken as one block, because it reached a clean routed
-layout in 15 to 47 minutes on four cores. The core is sized for 40 %
-utilisation, because at 45 % the router left M4 spacing faults against the
-power straps beside one RAM macro. The table below gives the figures that
-``make pnr`` measured on it. Cells exclude taps, end caps and fillers, and the
-area includes the 18 RAM macros.
+The table below gives the figures of the last layout that ``make pnr``
+measured and the revision of the RTL that it was run on. Cells exclude taps,
+end caps and fillers, and the area includes the 18 RAM macros.
 
-==============================  =====================
+==============================  ============================================
 Figure                          ``tqm_top``
-==============================  =====================
-Cells after synthesis           457,444
-Cells after routing             514,978
+==============================  ============================================
+RTL revision                    6173629
+Verdict                         fail, hold at BC on one data pin of an
+                                equalizer line RAM
+Cells after routing             602,661
+Hold buffers                    104,040
 RAM macros                      18
-Cell and macro area             100,056 um^2
-Utilisation                     42.2 %
-Worst setup slack, WC           +42.2 ps
-Worst hold slack, WC            +39.1 ps
-Worst setup slack, BC           +476.3 ps
-Worst hold slack, BC            +12.1 ps
+Cell and macro area             107,014 um^2
+Utilisation                     44.8 %
+Worst setup slack, WC           +74.9 ps
+Worst hold slack, WC            +5.8 ps
+Worst setup slack, BC           +535.5 ps
+Worst hold slack, BC            -0.6 ps
 Router DRC violations           0
 Unrouted nets                   0
 Opens                           0
-Run time                        923 s
-==============================  =====================
+Power-grid faults               0
+Run time                        2,526 s on four cores
+==============================  ============================================
