@@ -839,9 +839,10 @@ which passes the harness output on and then checks the targets. The MER must
 lie within 0.5 dB of the floating-point receiver on the same channels, and the
 SER of all channels together must agree with theory within 1 dB of
 implementation loss at 99 % confidence. Every channel of a measure test must
-reach LOCKED within the bound that ``--lock-within`` gives, 10,000 symbols at
-present for every constellation, and a channel that never locks fails the test
-instead of leaving the average. The report prints the lock time of each channel
+reach LOCKED within the bound that ``--lock-within`` gives, the lock time
+bound of its constellation in the sequencer chapter (8,192 to 16,384
+symbols), and a channel that never locks fails the test instead of leaving
+the average. The report prints the lock time of each channel
 and, for each mode, the implementation loss (the Es/N0 at which theory gives
 the measured SER, less the Es/N0 of the case) beside the 1 dB allowance. A missed target is printed as a line
 beginning with ``TARGET MISSED`` and fails the test, even when every beat
@@ -925,10 +926,10 @@ ser256_ci         16 / 16   11,265             625 / 235,282       2.66e-3    0.
 ================  ========  =================  ==================  =========  ========
 
 The loss is the implementation loss against theory, which the SER check
-allows up to 1 dB. On ``mer256_ci`` channel 0 (7 MBd) locked after 3,073
-symbols and read 30.56 dB in the MER register and 30.45 dB from the soft
-outputs over 4,999 beats, against 30.96 dB of the floating-point receiver,
-so the test misses its target by 0.01 dB and is in group known.
+allows up to 1 dB. On ``mer256_ci`` channel 0 (7 MBd) read 30.86 dB in the
+MER register and 30.77 dB from the soft outputs over 4,999 beats, against
+31.15 dB of the floating-point receiver, so the test meets its target and
+runs in group ci.
 
 ``make model-long`` runs the long recovery cases on the model alone, with
 the sweep on for the pull-in and echo cases and off for ``pullin_cross``. The model matches the design beat for
@@ -1238,7 +1239,7 @@ second, and the full lengths are in group ``long``.
 =================  =====  ==================================================
 Test               Group  Case and target
 =================  =====  ==================================================
-pullin_ci          known  ``pullin_ci``, 64- and 256-QAM at 7 MBd from -4 to
+pullin_ci          ci     ``pullin_ci``, 64- and 256-QAM at 7 MBd from -4 to
                           +5 % of Rs, LOCKED within 100,000 symbols over a
                           run of 50,000
 pullin5            long   ``pullin5``, ±2.5 and ±5 %, 1 and 7 MBd, LOCKED
