@@ -126,8 +126,9 @@ wait state, so ``pready`` is high in the access phase. A write with any strobe
 low, a write to a read-only register, a read of a write-only register, and any
 access to an unmapped address complete with ``pslverr`` and change nothing,
 and such a read returns zero. An address whose two low bits are not zero is
-unmapped. A write of an unsupported value is refused in the same way. Reserved bits
-read as zero.
+unmapped. A write of an unsupported value is refused in the same way.
+Reserved bits read as zero, and a write ignores them. A write takes effect
+at the clock edge that ends its access phase.
 
 Map
 ---
@@ -218,11 +219,14 @@ Offset  Name          Fields                                       Reset
 
 The reset values are the presets of the reset mode, 256-QAM on matched-filter
 bank 0 at Fs/Rs of 4, as the unit chapters of the Datapath Specification give
-them. QAM codes are 0 for 16-QAM, 1 for 32-QAM, 2 for 64-QAM, 3 for 128-QAM and 4
-for 256-QAM. A write of MODE with QAM above 4, or with 1 or 3 in a build
-without the cross constellations, is refused with ``pslverr``. A write of
-TIM_STEP outside 1.25 to 10 samples (0x01400000 to 0x0A000000) is refused in
-the same way. CAR_GAIN holds the carrier loop preset for w_n T = 0.015, which
+them, except MAIN_TAP and DFE_CMA_SHIFT, whose reset values (4 and 22) are no
+preset and which software writes from the presets for its symbol rate.
+SWEEP_RANGE and SWEEP_DWELL reset to 0, which holds the sweep offset at 0,
+and not to the default sweep. QAM codes are 0 for 16-QAM, 1 for 32-QAM, 2
+for 64-QAM, 3 for 128-QAM and 4 for 256-QAM. A write of MODE with QAM above
+4, or with 1 or 3 in a build without the cross constellations, is refused
+with ``pslverr``. A write of TIM_STEP outside 1.25 to 10 samples
+(0x01400000 to 0x0A000000) is refused in the same way. CAR_GAIN holds the carrier loop preset for w_n T = 0.015, which
 the carrier unit widens in LOCKED and WARM by its own shift changes. ACQ_ERR
 reads back as written, but the sequencer no longer uses it. The unit chapters
 of the Datapath Specification give the meaning of every field and the presets
@@ -269,7 +273,8 @@ Interrupts
 IRQ_STATUS collects one cause per event type over all channels, and the
 channel's STICKY word and counters tell which channel raised it. ``irq`` is
 high while any cause is set and enabled. It is registered, so it follows a
-cause by one cycle.
+cause by one cycle. After a write of IRQ_STATUS, IRQ_ENABLE or IRQ_SET it
+takes its new level from the second cycle after the access phase.
 
 ===  ============  ======================================================
 Bit  Cause         Set by
@@ -296,7 +301,8 @@ the channel and arms the capture. The next slot of that channel to write its
 coefficients fills the tap words, and the next 32 beats of the channel that
 reach the output queues fill the symbol words (a beat dropped on a full queue
 is still captured). SNAP_STATUS then shows DONE and the SNAP_DONE interrupt
-cause is set. A START while a capture is running is ignored.
+cause is set. While a capture runs, a write of SNAP_CTRL changes CHANNEL
+only, and the capture keeps its channel.
 
 The snapshot registers are listed below.
 
@@ -417,42 +423,48 @@ Layout
 ------
 
 ``make pnr`` synthesizes each block named in ``PNR_BLOCKS`` (``tqm_top`` by
-default) on its own and takes it through the stock OpenROAD-flow-scripts
-ASAP7 flow to a routed layout and GDS. The settings of every block come from
-``syn/pnr/config.mk`` and the constraints from the SDC of the top. Setup is
-repaired and checked at the slow corner (WC) and hold at the fast corner
-(BC). The RAM macros are placed with a 2 um halo from the platform's LEF and
-Liberty views.
+default) and takes it through the stock OpenROAD-flow-scripts ASAP7 flow to a
+routed layout and GDS. The settings of every block come from
+``syn/pnr/config.mk`` and the constraints from the SDC of the top. The whole
+design is laid out as one block, with the nine units kept as modules from
+synthesis to the routed netlist, so that each routed unit can be proved
+against its RTL in place. Setup is repaired at the slow corner (WC) and hold
+at the fast corner (BC), and both are checked at both corners. The RAM macros
+are placed with a 2 um halo from the platform's LEF and Liberty views. The
+core is sized for 40 % utilisation, because at 45 % the router left M4
+spacing faults against the power straps beside one RAM macro.
 
 A block passes when the flow finishes, every signal net has a wire, the
-router's wiring check finds no open, the router's DRC report is empty, and
-neither the worst setup slack at WC nor the worst hold slack at BC is
-negative. ``syn/pnr/pnr_report.py`` prints
-these figures for every block and fails on a miss or on a figure that is
-missing or cannot be read. The routed netlist of a block that finishes is
-copied to ``build/pnr/BLOCK/routed.v`` for the equivalence check.
+router's wiring check finds no open, the router's DRC report is empty, every
+supply shape and pin of the cells and macros is connected to the power grid
+with every planned grid via placed, and no worst setup or hold slack at WC or
+BC is negative. ``syn/pnr/pnr_report.py`` prints these figures for every
+block and fails on a miss or on a figure that is missing or cannot be read.
+The routed netlist of a block that finishes is copied to
+``build/pnr/BLOCK/routed.v`` for the equivalence check.
 
-The whole design is taken as one block, because it reached a clean routed
-layout in 15 to 47 minutes on four cores. The core is sized for 40 %
-utilisation, because at 45 % the router left M4 spacing faults against the
-power straps beside one RAM macro. The table below gives the figures that
-``make pnr`` measured on it. Cells exclude taps, end caps and fillers, and the
-area includes the 18 RAM macros.
+The table below gives the figures of the last layout that ``make pnr``
+measured and the revision of the RTL that it was run on. Cells exclude taps,
+end caps and fillers, and the area includes the 18 RAM macros.
 
-==============================  =====================
+==============================  ============================================
 Figure                          ``tqm_top``
-==============================  =====================
-Cells after synthesis           457,444
-Cells after routing             514,978
+==============================  ============================================
+RTL revision                    6173629
+Verdict                         fail, hold at BC on one data pin of an
+                                equalizer line RAM
+Cells after routing             602,661
+Hold buffers                    104,040
 RAM macros                      18
-Cell and macro area             100,056 um^2
-Utilisation                     42.2 %
-Worst setup slack, WC           +42.2 ps
-Worst hold slack, WC            +39.1 ps
-Worst setup slack, BC           +476.3 ps
-Worst hold slack, BC            +12.1 ps
+Cell and macro area             107,014 um^2
+Utilisation                     44.8 %
+Worst setup slack, WC           +74.9 ps
+Worst hold slack, WC            +5.8 ps
+Worst setup slack, BC           +535.5 ps
+Worst hold slack, BC            -0.6 ps
 Router DRC violations           0
 Unrouted nets                   0
 Opens                           0
-Run time                        923 s
-==============================  =====================
+Power-grid faults               0
+Run time                        2,526 s on four cores
+==============================  ============================================
