@@ -17,11 +17,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/tqm_mixwin_if.sv" -match "*'valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/tqm_err_if.sv" -match "*'valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/tqm_coarse_if.sv" -match "*'valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/tqm_seg_if.sv" -match "*'rd_valid'*"
-
-// Recovery metrics
-// The sequencer's divergence, sweep and phase-jump rules are not built yet,
-// so these metrics have no reader in the current build.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/tqm_met_if.sv" -match "*'cma_cost'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/tqm_met_if.sv" -match "*'tap_energy'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/tqm_met_if.sv" -match "*'fd_lock'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/tqm_met_if.sv" -match "*'phase_dir'*"
