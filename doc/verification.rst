@@ -845,17 +845,21 @@ instead of leaving the average. The report prints the lock time of each channel
 and, for each mode, the implementation loss (the Es/N0 at which theory gives
 the measured SER, less the Es/N0 of the case) beside the 1 dB allowance. A missed target is printed as a line
 beginning with ``TARGET MISSED`` and fails the test, even when every beat
-matched the model.
+matched the model. A channel for which the floating-point receiver gives no
+MER is printed as a ``FAILURE`` line, because its target cannot be judged.
 
-Group ``known`` holds the CI tests that fail on a listed design or target
-issue. They run as the others, but their verdict is written as
-``xfail NAME`` or ``xpass NAME`` to ``known.txt`` in the test folder instead of
-the results file, so that neither fails ``make test``. A test is placed in
-this group only when its scoreboard passes and a target listed below is
-missed, or when a directed test finds a design issue, never to hide a
-harness fault. The tests of the group are listed below with the target
-that each missed on the design of this revision. Every one of them matched
-the model beat for beat.
+Group ``known`` holds the CI tests that miss a listed target. They run as
+the others. The harness and the report exit with status 3 when every
+failure of a run is a missed target, and a test of the group then records
+``xfail NAME`` in ``known.txt`` in the test folder. A test of the group that
+passes records ``xpass NAME`` there, and neither verdict fails ``make test``.
+Every other outcome of a known test (a build error, a mismatch, an error, a
+failed assertion, a target that cannot be judged, a crash or a time-out) is
+written to the results file and fails ``make test`` as for any other test.
+A test is placed in this group only when its scoreboard passes and a target
+listed below is missed, never to hide a harness fault. The tests of the
+group are listed below with the target that each missed on the design of
+this revision. Every one of them matched the model beat for beat.
 
 ================  ==============================================================
 Test              Target missed
@@ -1160,8 +1164,13 @@ design and from the counters read at the end, after every beat and counter has
 been matched with the model. The model therefore predicts each outcome bit for
 bit, while the target itself is checked on the design. Event times of a case
 are given in transmitted symbols and are moved to beat indices by the lag of
-the symbol alignment. The options are listed below, and each failure is
-printed as a line beginning with ``TARGET MISSED``.
+the symbol alignment. The options are listed below, and each missed target
+is printed as a line beginning with ``TARGET MISSED``. A target that the
+harness cannot judge is printed as a ``FAILURE`` line and fails the test as
+a harness fault. These are an event beyond the beats of the run, a
+held-state check that saw no frozen slot, a counter that was not read, a
+malformed rule, a MER pair that names a channel that did not run, and state
+polls 32 cycles or more apart.
 
 =========================  ====================================================
 Option                     Check on every channel of the run

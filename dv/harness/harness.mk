@@ -143,17 +143,34 @@ top-$(1):
 endef
 $(foreach test,$(TOP_CI_TESTS) $(TOP_LONG_TESTS),$(eval $(call top_test_rule,$(test))))
 
-# A known-failing test runs as any other, but its verdict goes to its own file
-# as xfail or xpass instead of the results file, so that it never counts as a
-# failure of make test. The run's own pass or fail line is kept in the test's
-# folder.
+# $(call known_test,NAME,BUILD_COMMAND,RUN_COMMAND)
+# A known test records xfail in its own verdict file when missed targets are
+# its only failures (exit status 3 of the harness and the report), and xpass
+# when it passes. Any other outcome goes to the results file as well and fails
+# make test.
+define known_test
+mkdir -p $(TEST_DIR)/top-$(1); \
+rm -f $(TEST_DIR)/top-$(1)/coverage.dat $(TEST_DIR)/top-$(1)/verdict.txt; \
+log=$(TEST_DIR)/top-$(1)/log.txt; \
+if ! $(TIMEOUT) $(2) > $$log 2>&1; then \
+  verdict=error; \
+else \
+  $(TIMEOUT) $(3) >> $$log 2>&1; status=$$?; \
+  if [ $$status -eq 124 ]; then verdict=timeout; \
+  elif [ $$status -eq 0 ] && grep -qx PASS $$log; then verdict=xpass; \
+  elif [ $$status -eq 3 ] && grep -q '^TARGET MISSED' $$log; then verdict=xfail; \
+  else verdict=fail; fi; \
+fi; \
+echo "$$verdict $(1)" | tee $(TEST_DIR)/top-$(1)/verdict.txt; \
+case $$verdict in \
+  xfail|xpass) ;; \
+  *) echo "$$verdict top-$(1)" >> $(RESULTS); false ;; \
+esac
+endef
+
 define top_known_rule
-top-$(1): RESULTS := $(TEST_DIR)/top-$(1)/run.txt
 top-$(1):
-	@mkdir -p $(TEST_DIR)/top-$(1) && rm -f $(TEST_DIR)/top-$(1)/run.txt
-	@if ( $$(call run_test,top-$(1),$$(call top_build,$(1)),$$(call top_run,$(1))) ) > /dev/null; \
-	then verdict=xpass; else verdict=xfail; fi; \
-	echo "$$$$verdict $(1)" | tee $(TEST_DIR)/top-$(1)/verdict.txt
+	@$$(call known_test,$(1),$$(call top_build,$(1)),$$(call top_run,$(1)))
 endef
 $(foreach test,$(TOP_KNOWN_TESTS),$(eval $(call top_known_rule,$(test))))
 

@@ -30,6 +30,11 @@
 
 using namespace tqm;
 
+// Exit status of a run whose only failures are missed targets
+constexpr int kExitTargetsMissed = 3;
+
+enum class Outcome { kPass, kTargetsMissed, kFail };
+
 // =============================================================================
 // Options
 // =============================================================================
@@ -228,7 +233,7 @@ public:
         };
     }
 
-    bool execute();
+    Outcome execute();
 
 private:
     bool phase(int rotate, bool with_reset);
@@ -248,6 +253,7 @@ private:
     bool judge_states(int stim_index, int c);
     bool judge_targets();
     bool target_missed(const std::string &what);
+    bool cannot_judge(const std::string &what);
     bool fail(int channel, const std::string &what);
 
     int dut_channel(int stim_index) const { return (stim_index + rotate_) % 16; }
@@ -277,6 +283,7 @@ private:
     int clears_ = 0;
     int clears_under_drops_ = 0;
     std::string failure_;
+    bool unjudged_ = false;
 
     // PHASE_JUMP beats with the direction and its valid bit read from STATE after each
     struct JumpReport {
@@ -883,7 +890,7 @@ bool Run::judge_states(int stim_index, int c)
     if (longest_poll_gap_ >= 32) {
         snprintf(text, sizeof text, "states channel %d: polls %llu cycles apart, a state of one symbol can "
                  "be missed", stim_index, (unsigned long long)longest_poll_gap_);
-        ok = target_missed(text);
+        ok = cannot_judge(text);
     }
     if (options_.diverge_from >= 0) {
         snprintf(text, sizeof text, "divergence channel %d: %ld from %s", stim_index, diverged,
@@ -905,6 +912,15 @@ bool Run::judge_states(int stim_index, int c)
 bool Run::target_missed(const std::string &what)
 {
     printf("TARGET MISSED test %s: %s\n", options_.test.c_str(), what.c_str());
+    return false;
+}
+
+// A target that the harness could not judge fails the run as a harness fault.
+bool Run::cannot_judge(const std::string &what)
+{
+    printf("FAILURE test %s seed %llu: %s\n", options_.test.c_str(), (unsigned long long)options_.seed,
+           what.c_str());
+    unjudged_ = true;
     return false;
 }
 
@@ -987,8 +1003,10 @@ bool Run::judge_targets()
                          channel.index, dropout.symbol, at, before, lost < 0 ? -1 : lost - at, options_.loss_within,
                          back < 0 ? -1 : back - lost, options_.relock_within, first);
                 printf("%s\n", text);
-                if (!before || lost < 0 || lost - at > options_.loss_within || back < 0 ||
-                    (options_.relock_within && back - lost > options_.relock_within))
+                if (ahead <= 0 || ahead > (long)beats.size())
+                    ok = cannot_judge(text + std::string(", outside the beats of the run"));
+                else if (!before || lost < 0 || lost - at > options_.loss_within || back < 0 ||
+                         (options_.relock_within && back - lost > options_.relock_within))
                     ok = target_missed(text);
             }
 
@@ -1008,7 +1026,9 @@ bool Run::judge_targets()
                          "burst without ERASURE",
                          channel.index, burst.symbol, burst.length_us, burst.value, erased, missing);
                 printf("%s\n", text);
-                if (burst.value >= 20.0 && (erased == 0 || missing > 0 || at >= (long)beats.size()))
+                if (burst.value >= 20.0 && at >= (long)beats.size())
+                    ok = cannot_judge(text + std::string(", beyond the beats of the run"));
+                else if (burst.value >= 20.0 && (erased == 0 || missing > 0))
                     ok = target_missed(text);
             }
 
@@ -1021,7 +1041,9 @@ bool Run::judge_targets()
                      channel.index, check.slots, check.changed, check.first_symbol,
                      check.first_word.empty() ? "none" : check.first_word.c_str());
             printf("%s\n", text);
-            if (check.slots == 0 || check.changed > 0)
+            if (check.slots == 0)
+                ok = cannot_judge(text);
+            else if (check.changed > 0)
                 ok = target_missed(text);
         }
 
@@ -1029,9 +1051,10 @@ bool Run::judge_targets()
         // and every other report counts as a false alarm.
         if (options_.jump_window) {
             std::vector<bool> matched(jumps_.size(), false);
-            long detected = 0, given = 0, wrong = 0;
+            long detected = 0, given = 0, wrong = 0, beyond = 0;
             for (const StimEvent &jump : channel.phase_jumps) {
                 const long at = jump.symbol + lag;
+                beyond += at >= (long)beats.size();
                 for (size_t k = 0; k < jumps_.size(); ++k) {
                     const JumpReport &report = jumps_[k];
                     if (report.channel != c || matched[k] || report.beat < at || report.beat > at + options_.jump_window)
@@ -1057,7 +1080,10 @@ bool Run::judge_targets()
                      channel.phase_jumps.empty() ? 0.0 : (double)detected / channel.phase_jumps.size(), given,
                      wrong, alarms, locked, locked ? (double)alarms / locked : 0.0);
             printf("%s\n", text);
-            if (detected < (long)channel.phase_jumps.size() || wrong > 0 || alarms > 0 || locked == 0)
+            if (beyond)
+                ok = cannot_judge(text + std::string(", ") + std::to_string(beyond) +
+                                  " of the jumps beyond the beats of the run");
+            else if (detected < (long)channel.phase_jumps.size() || wrong > 0 || alarms > 0 || locked == 0)
                 ok = target_missed(text);
         }
 
@@ -1069,7 +1095,7 @@ bool Run::judge_targets()
             const size_t first = rule.find(':');
             const size_t second = first == std::string::npos ? first : rule.find(':', first + 1);
             if (second == std::string::npos) {
-                ok = target_missed("counter rule " + rule + " is not NAME:MIN:MAX");
+                ok = cannot_judge("counter rule " + rule + " is not NAME:MIN:MAX");
                 continue;
             }
             const std::string name = rule.substr(0, first);
@@ -1084,7 +1110,9 @@ bool Run::judge_targets()
                      name.c_str(), read ? std::to_string(value).c_str() : "nothing (not read)",
                      low.empty() ? "0" : low.c_str(), high.empty() ? "any" : high.c_str());
             printf("%s\n", text);
-            if (!holds)
+            if (!read)
+                ok = cannot_judge(text);
+            else if (!holds)
                 ok = target_missed(text);
         }
     }
@@ -1104,8 +1132,8 @@ bool Run::judge_targets()
             }
         }
         if (!test || !reference) {
-            ok = target_missed("MER pair " + std::to_string(pair.first) + "=" + std::to_string(pair.second) +
-                               " names a channel that did not run");
+            ok = cannot_judge("MER pair " + std::to_string(pair.first) + "=" + std::to_string(pair.second) +
+                              " names a channel that did not run");
             continue;
         }
         const Measurement with = measure(scoreboard_.channel(test_c).beats, *test, options_.settle);
@@ -1130,7 +1158,7 @@ bool Run::judge_targets()
     return ok;
 }
 
-bool Run::execute()
+Outcome Run::execute()
 {
     stim_ = read_stimulus(options_.stim);
     std::vector<StimChannel> kept;
@@ -1187,16 +1215,19 @@ bool Run::execute()
 
     if (options_.measure)
         report_measurements();
-    if (!judge_targets())
-        ok = false;
+    const bool met = judge_targets();
     for (const std::string &error : bench_.first_cycle_errors()) {
         printf("FAILURE test %s seed %llu: %s\n", options_.test.c_str(), (unsigned long long)options_.seed,
                error.c_str());
         ok = false;
     }
-    if (!failure_.empty())
+    if (!failure_.empty()) {
         printf("MISMATCH %s\n", failure_.c_str());
-    return ok;
+        ok = false;
+    }
+    if (!ok || unjudged_)
+        return Outcome::kFail;
+    return met ? Outcome::kPass : Outcome::kTargetsMissed;
 }
 
 // =============================================================================
@@ -1208,7 +1239,7 @@ int main(int argc, char **argv)
     context->commandArgs(argc, argv);
     context->fatalOnError(false);
 
-    bool ok = false;
+    Outcome outcome = Outcome::kFail;
     try {
         const Options options = parse(argc, argv);
         if (!options.scenario.empty()) {
@@ -1220,17 +1251,27 @@ int main(int argc, char **argv)
             scenario.cross_en = options.cross_en;
             scenario.snapshot_en = options.snapshot_en;
             scenario.samples = options.samples;
-            ok = run_scenario(scenario, context.get());
+            outcome = run_scenario(scenario, context.get()) ? Outcome::kPass : Outcome::kFail;
         } else {
             Run run(options, context.get());
-            ok = run.execute();
+            outcome = run.execute();
         }
     } catch (const std::exception &error) {
         printf("ERROR %s\n", error.what());
-        ok = false;
+        outcome = Outcome::kFail;
     }
     if (context->gotError())
-        ok = false;
-    printf("%s\n", ok ? "PASS" : "FAIL");
-    return ok ? 0 : 1;
+        outcome = Outcome::kFail;
+    printf("%s\n", outcome == Outcome::kPass ? "PASS" : "FAIL");
+
+    // Missed targets alone exit with a status of their own, so that a test of
+    // group known can tell them from every other failure.
+    switch (outcome) {
+    case Outcome::kPass:
+        return 0;
+    case Outcome::kTargetsMissed:
+        return kExitTargetsMissed;
+    default:
+        return 1;
+    }
 }

@@ -17,6 +17,7 @@ from tqm_theory import check_ser, esn0_for_ser  # noqa: E402
 MER_MARGIN_DB = 0.5      # allowed MER shortfall against the floating-point receiver
 SER_LOSS_DB = 1.0        # allowed implementation loss against theory
 FLOAT_WARMUP = 20000
+TARGETS_MISSED = 3       # exit status of a run whose only failures are missed targets
 
 HEADER = (f"{'test':<14} {'ch':>3} {'qam':>4} {'Es/N0':>6} {'MER reg':>8} {'MER soft':>9} "
           f"{'reference':>10} {'symbols':>8} {'errors':>7} {'SER':>9} {'loss dB':>8} {'locks':>5} "
@@ -64,13 +65,13 @@ def float_mer(folder, channels):
 # Targets
 # -----------------------------------------------------------------------------
 def judge(test, case, rows, stim):
-    """Table lines and missed targets of one run.
+    """Table lines, missed targets and unjudged targets of one run.
 
     MER runs are those whose test name starts with "mer" and are held to the
     floating-point receiver. SER runs add the errors of all their channels and
     are held to theory.
     """
-    lines, missed = [], []
+    lines, missed, faults = [], [], []
     reference = float_mer(stim / case, [int(row["channel"]) for row in rows]) \
         if test.startswith("mer") else {}
     totals = {}
@@ -80,7 +81,10 @@ def judge(test, case, rows, stim):
         if test.startswith("mer"):
             ref = reference.get(channel)
             ref_text = f"{ref:.2f}" if ref is not None else "missing"
-            if ref is None or min(row["mer_soft_db"], row["mer_reg_db"]) < ref - MER_MARGIN_DB:
+            if ref is None:
+                verdict = "no reference"
+                faults.append(f"FAILURE {test} channel {channel}: the floating-point receiver gave no MER")
+            elif min(row["mer_soft_db"], row["mer_reg_db"]) < ref - MER_MARGIN_DB:
                 verdict = "MER short"
                 missed.append(
                     f"TARGET MISSED {test} channel {channel}: MER register {row['mer_reg_db']:.2f} dB, "
@@ -124,14 +128,19 @@ def judge(test, case, rows, stim):
                          f"allowance {SER_LOSS_DB:.1f} dB")
             if not agrees:
                 missed.append(f"TARGET MISSED {test}: {text}")
-    return lines, missed
+    return lines, missed, faults
 
 
 # -----------------------------------------------------------------------------
 # Modes
 # -----------------------------------------------------------------------------
 def run_one(command, stim):
-    """Runs the harness, passes its output on, and judges its targets."""
+    """Runs the harness, passes its output on, and judges its targets.
+
+    The exit status is 0 when the run passed and met every target, and
+    TARGETS_MISSED when its only failures are missed targets of the harness
+    or of this report.
+    """
     output = []
     with subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True) as process:
         for line in process.stdout:
@@ -139,18 +148,20 @@ def run_one(command, stim):
             sys.stdout.flush()
             output.append(line)
     test, case, rows, passed = parse_output("".join(output))
-    ok = process.returncode == 0 and passed
+    harness = process.returncode
     if not rows or case is None:
         print("no measurement in the run")
         return 1
-    lines, missed = judge(test, case, rows, stim)
+    lines, missed, faults = judge(test, case, rows, stim)
     print(HEADER)
     print("\n".join(lines))
-    for line in missed:
+    for line in missed + faults:
         print(line)
-    ok &= not missed
-    print("targets met" if not missed else "targets missed")
-    return 0 if ok else 1
+    missed_any = bool(missed) or harness == TARGETS_MISSED
+    print("targets not all judged" if faults else "targets missed" if missed_any else "targets met")
+    if faults or harness not in (0, TARGETS_MISSED) or (harness == 0 and not passed):
+        return 1
+    return TARGETS_MISSED if missed_any else 0
 
 
 def report(logs, stim):
@@ -168,11 +179,11 @@ def report(logs, stim):
         if not passed:
             print(f"{name:<14} the scoreboard failed, so its beats are measured but not trusted")
             ok = False
-        lines, missed = judge(test, case, rows, stim)
+        lines, missed, faults = judge(test, case, rows, stim)
         print("\n".join(lines))
-        for line in missed:
+        for line in missed + faults:
             print(line)
-        ok &= not missed
+        ok &= not missed and not faults
     print("PASS" if ok else "FAIL")
     return 0 if ok else 1
 

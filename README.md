@@ -202,7 +202,8 @@ This revision is not release 1.0. Every feature of the requirements is
 built and tested at the top level, and no data corruption or hang is known,
 but the figures below are missed. Each entry gives the issue and its reason.
 None of them fails CI. The tests of group known in `dv/harness/tests.txt` run
-in CI and record their verdict without failing it.
+in CI and record xfail without failing it when missed targets are their only
+failures. Any other failure of a known test fails CI.
 
 - Pull-in misses its figures at the cross constellations. 32 and 128-QAM
   have no usable frequency detector, because their fourth-power line is
