@@ -313,10 +313,11 @@ Address        Name         Access  Fields
 =============  ===========  ======  ====================================================
 
 A tap word holds the 16-bit filter coefficient (1.0 is 2^12), as the Datapath
-Specification defines it. DONE clears at the next START. Every word reads zero
-after reset. In a build without the snapshot port (``SnapshotEn`` = 0), every
-snapshot register and window word reads as zero and writes to SNAP_CTRL have
-no effect. Writes to the window complete with ``pslverr`` in every build.
+Specification defines it. BUSY clears in the cycle in which DONE sets, and
+DONE clears at the next START. Every word reads zero after reset. In a build
+without the snapshot port (``SnapshotEn`` = 0), every snapshot register and
+window word reads as zero and writes to SNAP_CTRL have no effect. Writes to
+the window complete with ``pslverr`` in every build.
 
 Requests That Meet
 ==================

@@ -14,7 +14,7 @@ interface tqm_snap_if;
   // state to the registers
   logic                 busy;
   // verilog_format: off
-  logic                 done;      // pulse, capture complete
+  logic                 done;      // pulse, last symbol taken
   logic [5:0]           count;     // soft symbols captured
   // verilog_format: on
 

@@ -45,23 +45,22 @@ module tqm_snap
   snap_state_e              state_q;
   logic        [   ChW-1:0] target_q;
   logic        [CountW-1:0] count_q;
-  logic                     done_q;
   logic                     take_taps;
   logic                     take_symbol;
+  logic                     take_last;
   coef_row_t                row;
 
   assign row         = coef_row_t'(coef_row);
   assign take_taps   = state_q == SnapTaps && coef_valid && ch_q[TCoefWr-1] == target_q;
   assign take_symbol = state_q == SnapSymbols && beat.valid && beat.beat.ch == target_q;
+  assign take_last   = take_symbol && count_q == CountW'(Symbols - 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q  <= SnapIdle;
       target_q <= '0;
       count_q  <= '0;
-      done_q   <= 1'b0;
     end else begin
-      done_q <= 1'b0;
       case (state_q)
         SnapIdle: begin
           if (ctl.start) begin
@@ -74,13 +73,8 @@ module tqm_snap
           if (take_taps) state_q <= SnapSymbols;
         end
         SnapSymbols: begin
-          if (take_symbol) begin
-            count_q <= count_q + 1'b1;
-            if (count_q == CountW'(Symbols - 1)) begin
-              state_q <= SnapIdle;
-              done_q  <= 1'b1;
-            end
-          end
+          if (take_symbol) count_q <= count_q + 1'b1;
+          if (take_last) state_q <= SnapIdle;
         end
         default: state_q <= SnapIdle;
       endcase
@@ -123,8 +117,10 @@ module tqm_snap
     else ctl.rd_data <= window[ctl.rd_addr];
   end
 
+  // The done pulse comes with the last take, so that the registers set DONE
+  // at the edge that clears BUSY.
   assign ctl.busy  = state_q != SnapIdle;
-  assign ctl.done  = done_q;
+  assign ctl.done  = take_last;
   assign ctl.count = count_q;
 
 endmodule
