@@ -53,11 +53,12 @@ Reset
 The block is in reset in every cycle that ends with a rising clock edge at
 which ``rst_n`` is low, and it leaves reset at the first rising edge at which
 ``rst_n`` is high. ``s_axis_tready``, ``m_axis_tvalid``, ``pready`` and ``irq``
-are registered and low while the block is in reset, so no port accepts or
-presents a transfer then. Every register takes its reset value and every
-channel is disabled, with empty sample buffers and output queues. The context
-RAMs are not cleared. A channel's context is marked invalid, so its first slot
-after the next restart starts from the reset values of every unit.
+are each driven by a flop gated by ``rst_n``. They are low while the block is
+in reset, so no port accepts or presents a transfer then. Every register takes
+its reset value and every channel is disabled, with empty sample buffers and
+output queues. The context RAMs are not cleared. A channel's context is marked
+invalid, so its first slot after the next restart starts from the reset values
+of every unit.
 
 From the cycle after the first edge with ``rst_n`` high, ``s_axis_tready`` and
 ``pready`` are high. An APB access whose setup phase falls in the first cycle

@@ -112,7 +112,11 @@ module tqm_reg
   assign setup  = psel && (!penable || !ready_q);
   assign access = psel && penable && ready_q;
   assign dec    = decode(paddr);
-  assign pready = ready_q;
+
+  // ready_q holds its value through the first cycle of a reset, so pready is
+  // gated by rst_n. An access phase that meets that cycle is held to the end
+  // of the reset and is then extended by the wait state of its last cycle.
+  assign pready = ready_q && rst_n;
 
   always_ff @(posedge clk) begin
     if (!rst_n) ready_q <= 1'b0;
@@ -130,6 +134,7 @@ module tqm_reg
   logic signed [MfBanks-1:0][MfUnique-1:0][MfCoefW-1:0] mf_coef;
   logic        [   IrqW-1:0]                            irq_status;
   logic        [   IrqW-1:0]                            irq_enable;
+  logic                                                 irq_q;
   logic        [       15:0]                            dis_count;
 
   sup_state_e  [  NumCh-1:0]                            st_state;
@@ -393,14 +398,17 @@ module tqm_reg
     if (!rst_n) begin
       irq_status <= '0;
       irq_enable <= '0;
-      irq        <= 1'b0;
+      irq_q      <= 1'b0;
     end else begin
       if (wr_irq_status) irq_status <= (irq_status & ~pwdata[IrqW-1:0]) | irq_event;
       else irq_status <= irq_status | irq_event;
       if (wr_irq_enable) irq_enable <= pwdata[IrqW-1:0];
-      irq <= |(irq_status & irq_enable);
+      irq_q <= |(irq_status & irq_enable);
     end
   end
+
+  // Gated for the same reason as pready
+  assign irq = irq_q && rst_n;
 
   // ---------------------------------------------------------------------------
   // Read data, taken in the setup phase
@@ -527,7 +535,7 @@ module tqm_reg
     endcase
   end
 
-  assign pslverr = access && bad_q;
+  assign pslverr = access && bad_q && rst_n;
 
   // Snapshot words come straight from the buffer's read register
   assign prdata  = snap_sel_q ? snap.rd_data : read_q;

@@ -88,8 +88,8 @@ module tqm_xreset_tb;
   // Control outputs
   // ---------------------------------------------------------------------------
   // Inputs change and outputs are sampled at the falling edge, so the netlist
-  // needs no delays. The check starts after the first reset edge, because
-  // the outputs are registered and low in reset.
+  // needs no delays. The check starts at the first falling edge, which comes
+  // after the reset edge.
   logic checking = 1'b0;
   int   checked_cycles = 0;
   int   errors = 0;
