@@ -676,21 +676,22 @@ DROPS accounts for exactly the missing beats. OVERFLOWS must read zero,
 because the model keeps every sample.
 
 Each run starts with a reset of random length, with random input and ready
-values, and every port must stay inactive in reset. In the last cycle of
-reset (the one that ends at the first edge with ``rst_n`` high) no output may
-be high, and a beat offered there must not be taken. In the first cycle after
-reset the harness sets up an APB read of ID, presents an input beat for a
-disabled channel and holds the output ready. ``s_axis_tready`` and ``pready``
-must be high, the beat must be taken, the output must be idle, and the read
-must complete in the next cycle. The reset in mid-traffic of ``reset_mid``
-instead starts the read so that its access phase meets the last cycle of
-reset, and the read must then complete after one wait state. DIS_COUNT must
-read 1 afterwards, and every shadow word must read the reset value of the
-Interface Specification. The channels are configured through the shadow
-words, which are read back. Writes of unsupported QAM codes, with a partial
-strobe, to ID, to an unmapped address and to the snapshot window must end
-with ``pslverr`` and change nothing. The channels are then enabled, and each
-channel's first sample follows the clearing of CH_RESTART.
+values, and every port must stay inactive in every cycle in reset, the first
+included. In the last cycle of reset (the one that ends at the first edge with
+``rst_n`` high) no output may be high, and a beat offered there must not be
+taken. In the first cycle after reset the harness sets up an APB read of ID,
+presents an input beat for a disabled channel and holds the output ready.
+``s_axis_tready`` and ``pready`` must be high, the beat must be taken, the
+output must be idle, and the read must complete in the next cycle. The reset
+in mid-traffic of ``reset_mid`` instead starts the read so that its access
+phase meets the last cycle of reset, and the read must then complete after one
+wait state. DIS_COUNT must read 1 afterwards, and every shadow word must read
+the reset value of the Interface Specification. The channels are configured
+through the shadow words, which are read back. Writes of unsupported QAM
+codes, with a partial strobe, to ID, to an unmapped address and to the
+snapshot window must end with ``pslverr`` and change nothing. The channels are
+then enabled, and each channel's first sample follows the clearing of
+CH_RESTART.
 
 The directed tests run under ``--scenario NAME`` and drive the APB port from
 a script. A restart, an enable or a reconfiguration in mid-traffic starts a

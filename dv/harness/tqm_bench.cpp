@@ -150,9 +150,10 @@ void Bench::cycle_in_reset(int index)
     t->eval();
     context_->timeInc(1);
 
-    // A synchronous reset may leave the first cycle's outputs as they were.
-    if (index > 0 && (t->s_axis_tready || t->m_axis_tvalid || t->pready || t->irq))
-        fail("a port is active in reset");
+    // The first cycle in reset counts too, so the outputs must fall with
+    // rst_n and not wait for the edge.
+    if (t->s_axis_tready || t->m_axis_tvalid || t->pready || t->irq)
+        fail("a port is active in cycle " + std::to_string(index + 1) + " of reset (" + port_state() + ")");
 
     t->clk = 1;
     t->eval();
@@ -280,7 +281,7 @@ void Bench::check_outputs()
 
     if (edge_cycle_) {
         if (t->s_axis_tready || t->m_axis_tvalid || t->pready || t->irq)
-            fail("a port is active in the last cycle of reset");
+            fail("a port is active in the last cycle of reset (" + port_state() + ")");
         held_valid_ = false;
         return;
     }
@@ -303,6 +304,15 @@ void Bench::check_outputs()
     held_data_ = t->m_axis_tdata;
     if (t->m_axis_tvalid && t->m_axis_tready && on_beat)
         on_beat(t->m_axis_tdata);
+}
+
+std::string Bench::port_state() const
+{
+    const Vtqm_top *t = top_.get();
+    char text[96];
+    snprintf(text, sizeof text, "s_axis_tready %d m_axis_tvalid %d pready %d pslverr %d irq %d", t->s_axis_tready,
+             t->m_axis_tvalid, t->pready, t->pslverr, t->irq);
+    return text;
 }
 
 std::string Bench::apb_state() const

@@ -105,6 +105,7 @@ private:
     void check_outputs();
     void fail(const std::string &what);
     std::string apb_state() const;
+    std::string port_state() const;
 
     VerilatedContext *context_;
     std::unique_ptr<Vtqm_top> top_;
