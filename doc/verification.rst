@@ -807,6 +807,9 @@ snapshot       default       capture of channel 2 of ``meet``
 ``_nosnap``
 irq            default       LOCK, OUT_DROP, IN_OVERFLOW, IRQ_SET, W1C and the
                              level of ``irq``
+``reset_``     default       11 resets with ``irq`` high, idle and in
+``access``                   mid-traffic, with the output ready or stalled,
+                             and a write held through the reset
 =============  ============  ==================================================
 
 A read of IRQ_SET, which is write-only, must end with ``pslverr`` and read
@@ -834,6 +837,41 @@ in or after the cycle of the write.
 The port cannot tell a lost event in the clear cycle from one more cycle of
 counter latency, so this check and the one of a cause set in the cycle of its
 W1C are weaker than the rule.
+
+Every round of ``reset_access`` sets IRQ_ENABLE and IRQ_SET to 0x004, so that
+``irq`` is high, and then resets the block. In the stalled rounds the output
+ready is held low until a beat is held. It stays low through a reset that
+meets a write, and toggles at random in the other resets, as in every reset of
+the harness. A held write of IRQ_ENABLE = 0x30F has its setup phase in the
+cycle before reset (reset in the access phase) or in the first cycle in reset
+(reset in the setup phase). The master ends the access phase at the first
+``pready``, in reset or not. In every cycle in reset, the first included, the
+four outputs that the Interface Specification names must be low, and they must
+also be low in the last cycle of reset. The held write must complete without
+``pslverr`` in the first cycle after reset, and IRQ_ENABLE must then read
+0x30F. After the other resets IRQ_ENABLE must read 0, and IRQ_STATUS and
+``irq`` must be 0 after every round. The rounds are listed below.
+
+=====  =======  =======  =====================================  ======
+Round  Traffic  Output   Access                                 Reset
+                                                                cycles
+=====  =======  =======  =====================================  ======
+0      idle     ready    write, reset in the access phase       3
+1      idle     ready    write, reset in the setup phase        3
+2      idle     ready    read of ID set up in the first cycle   2
+                         after reset
+3      running  ready    write, reset in the access phase       3
+4      running  stalled  write, reset in the access phase       3
+5      running  ready    write, reset in the setup phase        1
+6      running  stalled  write, reset in the setup phase        2
+7      running  stalled  read of ID set up in the first cycle   1
+                         after reset
+8      running  stalled  read of ID set up in the last cycle    3
+                         with ``rst_n`` low
+9      running  stalled  write, reset in the access phase       1
+10     running  ready    read of ID set up in the last cycle    1
+                         with ``rst_n`` low
+=====  =======  =======  =====================================  ======
 
 A test run with ``--measure`` is started by ``dv/harness/tqm_report.py``,
 which passes the harness output on and then checks the targets. The MER must

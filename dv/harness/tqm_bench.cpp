@@ -142,6 +142,78 @@ void Bench::reset(int cycles, bool access_meets_reset)
     t->penable = 0;
 }
 
+void Bench::write_across_reset(uint32_t addr, uint32_t data, int lead, int cycles)
+{
+    Vtqm_top *t = top_.get();
+    t->psel = 1;
+    t->penable = 0;
+    t->pwrite = 1;
+    t->paddr = addr;
+    t->pwdata = data;
+    t->pstrb = 0xF;
+    t->pprot = rng_() & 7;
+
+    // The master ends the access at the first pready of its access phase,
+    // in reset or not.
+    bool open = true;
+    auto next_phase = [&]() {
+        if (t->penable && apb_ready_) {
+            open = false;
+            apb_cycle_ = cycles_ - 1;
+            t->psel = 0;
+            t->penable = 0;
+        } else if (open) {
+            t->penable = 1;
+        }
+    };
+    if (lead > 0) {
+        cycle();
+        next_phase();
+    }
+
+    // Reset
+    in_reset_ = true;
+    pending_.clear();
+    streams_.clear();
+    held_valid_ = false;
+    for (int k = 0; k < cycles; ++k) {
+        t->s_axis_tvalid = rng_() & 1;
+        t->s_axis_tdata = (uint32_t)rng_() & 0xFFFFFF;
+        t->s_axis_tid = rng_() & 0xF;
+        drive_ready();
+        cycle_in_reset(k);
+        next_phase();
+    }
+
+    // Last cycle of reset, the wait state
+    in_reset_ = false;
+    edge_cycle_ = true;
+    cycle();
+    edge_cycle_ = false;
+    next_phase();
+
+    // First cycle after reset, which completes the write
+    first_cycle_ = true;
+    pending_.push_back(InputBeat{(int)(rng_() & 0xF), (uint32_t)rng_() & 0xFFFFFF});
+    force_ready_ = true;
+    cycle();
+    force_ready_ = false;
+    first_cycle_ = false;
+    if (!pending_.empty())
+        fail("input beat not accepted in the first cycle after reset");
+    if (open && (!apb_ready_ || apb_error_)) {
+        char text[160];
+        snprintf(text, sizeof text,
+                 "write of 0x%03x held through reset did not complete in the first cycle after reset (%s)", addr,
+                 apb_state().c_str());
+        fail(text);
+    }
+    if (open)
+        apb_cycle_ = cycles_ - 1;
+    t->psel = 0;
+    t->penable = 0;
+}
+
 void Bench::cycle_in_reset(int index)
 {
     Vtqm_top *t = top_.get();
@@ -152,6 +224,8 @@ void Bench::cycle_in_reset(int index)
 
     // The first cycle in reset counts too, so the outputs must fall with
     // rst_n and not wait for the edge.
+    apb_ready_ = t->pready;
+    apb_error_ = t->pslverr;
     if (t->s_axis_tready || t->m_axis_tvalid || t->pready || t->irq)
         fail("a port is active in cycle " + std::to_string(index + 1) + " of reset (" + port_state() + ")");
 

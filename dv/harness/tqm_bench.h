@@ -63,6 +63,13 @@ public:
     // cycle of reset and completes one cycle later.
     void cycle();
     void reset(int cycles, bool access_meets_reset = false);
+
+    // APB write that meets a reset of the given length. The reset starts in
+    // the write's setup phase (lead 0) or in its access phase (lead 1), and
+    // the master holds the access phase until pready, which must not come
+    // before the first cycle after reset. The output ready keeps its pattern
+    // through the reset.
+    void write_across_reset(uint32_t addr, uint32_t data, int lead, int cycles);
     uint64_t now() const { return cycles_; }
 
     // APB4 master, blocking; each access takes two or more cycles
@@ -90,6 +97,7 @@ public:
     void set_ready(const ReadyPattern &pattern) { ready_ = pattern; }
     std::function<void(uint64_t data)> on_beat;
     uint64_t ready_cycles() const { return ready_cycles_; }
+    bool output_held() const { return held_valid_; }
 
     // Protocol errors found by the drivers, empty while none
     const std::string &protocol_error() const { return protocol_error_; }

@@ -109,6 +109,7 @@ private:
     bool disable();
     bool snapshot();
     bool irq();
+    bool reset_access();
     bool runaway();
 
     ScenarioOptions options_;
@@ -1086,6 +1087,118 @@ bool Scenario::irq()
 }
 
 // =============================================================================
+// Resets that meet an access
+// =============================================================================
+// Every round raises irq through IRQ_SET and then resets the block, idle or in
+// mid-traffic, with the output ready or with a beat held. A write of
+// IRQ_ENABLE whose setup or access phase meets the reset is held until pready,
+// and must complete in the first cycle after reset. The plain resets set up a
+// read of ID in the first cycle after reset or in the last cycle in reset.
+enum class Meet { Setup, Access, None, LastCycle };
+
+struct ResetRound {
+    bool traffic;
+    bool stall;
+    Meet meet;
+    int cycles;
+};
+
+static const ResetRound kResetRounds[] = {
+    // traffic  stall  meet             cycles
+    {false,     false, Meet::Access,    3},
+    {false,     false, Meet::Setup,     3},
+    {false,     false, Meet::None,      2},
+    {true,      false, Meet::Access,    3},
+    {true,      true,  Meet::Access,    3},
+    {true,      false, Meet::Setup,     1},
+    {true,      true,  Meet::Setup,     2},
+    {true,      true,  Meet::None,      1},
+    {true,      true,  Meet::LastCycle, 3},
+    {true,      true,  Meet::Access,    1},
+    {true,      false, Meet::LastCycle, 1},
+};
+
+constexpr uint32_t kHeldEnable = 0x30F;
+
+bool Scenario::reset_access()
+{
+    static const char *const meet_names[] = {"setup phase", "access phase", "no access", "read set up in reset"};
+    const uint32_t mask = (1u << 2) | (1u << 5) | (1u << 11);
+    stim_ = read_stimulus(options_.stim);
+    bench_.reset(4 + (int)(bench_.rng()() % 8));
+    if (!advance(8))
+        return false;
+
+    for (size_t n = 0; n < sizeof kResetRounds / sizeof kResetRounds[0]; ++n) {
+        const ResetRound &round = kResetRounds[n];
+        const std::string name = "round " + std::to_string(n) + " (" + (round.traffic ? "traffic" : "idle") +
+                                 (round.stall ? ", output stalled" : "") + ", " +
+                                 meet_names[(int)round.meet] + ", " + std::to_string(round.cycles) +
+                                 (round.cycles == 1 ? " cycle" : " cycles") + " in reset)";
+
+        // Traffic up to a beat, then the stall
+        bench_.set_ready(ReadyPattern());
+        if (round.traffic) {
+            launch(mask);
+            const uint64_t launched = bench_.now();
+            while (last_beat_ <= launched && bench_.now() < launched + 50000)
+                if (!advance(64))
+                    return false;
+            if (last_beat_ <= launched)
+                return fail(name + ": no output beat");
+        }
+        bench_.apb_write(TQM_IRQ_ENABLE, TQM_IRQ_LOCK);
+        bench_.apb_write(TQM_IRQ_SET, TQM_IRQ_LOCK);
+        if (!advance(2))
+            return false;
+        if (round.stall) {
+            ReadyPattern stall;
+            stall.probability = 0.0;
+            bench_.set_ready(stall);
+            const uint64_t stalled = bench_.now();
+            while (!bench_.output_held() && bench_.now() < stalled + 50000)
+                if (!advance(1))
+                    return false;
+            if (!bench_.output_held())
+                return fail(name + ": no output beat held");
+        }
+        if (!bench_.irq())
+            return fail(name + ": irq low before the reset with LOCK set and enabled");
+
+        // Reset
+        const uint64_t round_start = bench_.now();
+        switch (round.meet) {
+        case Meet::Setup:     bench_.write_across_reset(TQM_IRQ_ENABLE, kHeldEnable, 0, round.cycles); break;
+        case Meet::Access:    bench_.write_across_reset(TQM_IRQ_ENABLE, kHeldEnable, 1, round.cycles); break;
+        case Meet::None:      bench_.reset(round.cycles); break;
+        case Meet::LastCycle: bench_.reset(round.cycles, true); break;
+        }
+        enabled_ = 0;
+        bench_.set_ready(ReadyPattern());
+
+        // Registers after it
+        const bool held = round.meet == Meet::Setup || round.meet == Meet::Access;
+        const uint32_t enable = read(TQM_IRQ_ENABLE);
+        const uint32_t status = read(TQM_IRQ_STATUS);
+        printf("%s starting in cycle %llu: IRQ_ENABLE 0x%03x, IRQ_STATUS 0x%03x, irq %d\n", name.c_str(),
+               (unsigned long long)round_start, enable, status, bench_.irq());
+        if (!bench_.protocol_error().empty())
+            return fail(name + ": " + bench_.protocol_error());
+        const uint32_t want = held ? kHeldEnable : 0;
+        if (enable != want || status != 0 || bench_.irq()) {
+            char text[160];
+            snprintf(text, sizeof text,
+                     ": IRQ_ENABLE 0x%03x IRQ_STATUS 0x%03x irq %d after reset, expected 0x%03x 0 0", enable,
+                     status, bench_.irq(), want);
+            return fail(name + text);
+        }
+        if (!advance(bench_.rng()() % 16))
+            return false;
+    }
+    return true;
+}
+
+// =============================================================================
 // Runaway DFE recursion
 // =============================================================================
 // The 64-QAM channels of the echo case at 7 and 1 MBd start with a blind DFE
@@ -1161,6 +1274,7 @@ bool Scenario::run()
     else if (options_.name == "disable")   ok = disable();
     else if (options_.name == "snapshot")  ok = snapshot();
     else if (options_.name == "irq")       ok = irq();
+    else if (options_.name == "reset_access") ok = reset_access();
     else if (options_.name == "runaway")   ok = runaway();
     else throw std::runtime_error("unknown scenario " + options_.name);
     ok = ok && failure_.empty() && bench_.protocol_error().empty();
