@@ -805,6 +805,8 @@ disable        default       channel 10 of ``full_rate16`` disabled for 30,000
 snapshot       default       capture of channel 2 of ``meet``
 ``snapshot``   no snapshot   zero reads in the build without the snapshot port
 ``_nosnap``
+``snap_``      default       16 captures of channel 11 of ``meet``, each with
+``status``                   SNAP_STATUS read back to back from START to DONE
 irq            default       LOCK, OUT_DROP, IN_OVERFLOW, IRQ_SET, W1C and the
                              level of ``irq``
 ``reset_``     default       11 resets with ``irq`` high, idle and in
@@ -837,6 +839,14 @@ in or after the cycle of the write.
 The port cannot tell a lost event in the clear cycle from one more cycle of
 counter latency, so this check and the one of a cause set in the cycle of its
 W1C are weaker than the rule.
+
+In ``snap_status`` channels 2, 5 and 11 of ``meet`` run, and channel 11 is
+captured 16 times. Every read of SNAP_STATUS from START until the capture ends
+must show exactly one of BUSY and DONE, the first read BUSY, with a count that
+never falls, and the read that shows DONE must show a count of 32. The reads
+follow each other without an idle cycle, one every two cycles, so a status
+that lasts a single cycle is seen by about half of the captures. The first
+read of each capture therefore starts at a random parity.
 
 Every round of ``reset_access`` sets IRQ_ENABLE and IRQ_SET to 0x004, so that
 ``irq`` is high, and then resets the block. In the stalled rounds the output

@@ -108,6 +108,7 @@ private:
     bool reconfig();
     bool disable();
     bool snapshot();
+    bool snap_status();
     bool irq();
     bool reset_access();
     bool runaway();
@@ -1009,6 +1010,79 @@ bool Scenario::snapshot()
 }
 
 // =============================================================================
+// Snapshot status
+// =============================================================================
+// SNAP_STATUS is read back to back from START until DONE, which is one read
+// every two cycles. A status that lasts one cycle escapes such reads half of
+// the time, so the reads start at a random parity and the capture is repeated.
+constexpr int kStatusCaptures = 16;
+constexpr int kStatusPolls = 20000;
+
+bool Scenario::snap_status()
+{
+    const int c = 11;
+    start((1u << 2) | (1u << 5) | (1u << c));
+    if (!failure_.empty() || !advance(4000))
+        return false;
+
+    for (int capture = 0; capture < kStatusCaptures; ++capture) {
+        bench_.apb_write(TQM_SNAP_CTRL, TQM_SNAP_START | c);
+        const uint64_t armed = bench_.apb_cycle();
+        if (!advance(bench_.rng()() & 1))
+            return false;
+
+        uint32_t previous = 0;
+        uint64_t previous_cycle = 0;
+        for (int poll = 0;; ++poll) {
+            if (poll == kStatusPolls)
+                return fail("capture " + std::to_string(capture) + " not DONE after " +
+                            std::to_string(kStatusPolls) + " reads of SNAP_STATUS");
+            const uint32_t status = read(TQM_SNAP_STATUS);
+            const uint64_t cycle = bench_.apb_cycle();
+            const bool busy = status & TQM_SNAP_BUSY;
+            const bool done = status & TQM_SNAP_DONE;
+            const uint32_t count = TQM_SNAP_COUNT(status);
+            const char *error = nullptr;
+            if (!busy && !done)
+                error = "neither BUSY nor DONE";
+            else if (busy && done)
+                error = "both BUSY and DONE";
+            else if (poll == 0 && done)
+                error = "DONE of the capture before still set";
+            else if (count > TQM_SNAP_SYMBOLS)
+                error = "count above 32";
+            else if (poll > 0 && count < TQM_SNAP_COUNT(previous))
+                error = "count below that of the read before";
+            else if (done && count != TQM_SNAP_SYMBOLS)
+                error = "DONE with a count other than 32";
+            if (error) {
+                char text[240];
+                snprintf(text, sizeof text,
+                         "capture %d read %d in cycle %llu: SNAP_STATUS 0x%08x, %s (START in cycle %llu", capture,
+                         poll, (unsigned long long)cycle, status, error, (unsigned long long)armed);
+                std::string what = text;
+                if (poll > 0) {
+                    snprintf(text, sizeof text, ", read before in cycle %llu: 0x%08x",
+                             (unsigned long long)previous_cycle, previous);
+                    what += text;
+                }
+                return fail(what + ")");
+            }
+            if (done) {
+                printf("capture %d: %d reads, last BUSY in cycle %llu, DONE in cycle %llu\n", capture, poll + 1,
+                       (unsigned long long)previous_cycle, (unsigned long long)cycle);
+                break;
+            }
+            previous = status;
+            previous_cycle = cycle;
+        }
+        if (!advance(bench_.rng()() % 64))
+            return false;
+    }
+    return true;
+}
+
+// =============================================================================
 // Interrupts
 // =============================================================================
 bool Scenario::irq()
@@ -1273,6 +1347,7 @@ bool Scenario::run()
     else if (options_.name == "reconfig")  ok = reconfig();
     else if (options_.name == "disable")   ok = disable();
     else if (options_.name == "snapshot")  ok = snapshot();
+    else if (options_.name == "snap_status") ok = snap_status();
     else if (options_.name == "irq")       ok = irq();
     else if (options_.name == "reset_access") ok = reset_access();
     else if (options_.name == "runaway")   ok = runaway();
