@@ -676,21 +676,22 @@ DROPS accounts for exactly the missing beats. OVERFLOWS must read zero,
 because the model keeps every sample.
 
 Each run starts with a reset of random length, with random input and ready
-values, and every port must stay inactive in reset. In the last cycle of
-reset (the one that ends at the first edge with ``rst_n`` high) no output may
-be high, and a beat offered there must not be taken. In the first cycle after
-reset the harness sets up an APB read of ID, presents an input beat for a
-disabled channel and holds the output ready. ``s_axis_tready`` and ``pready``
-must be high, the beat must be taken, the output must be idle, and the read
-must complete in the next cycle. The reset in mid-traffic of ``reset_mid``
-instead starts the read so that its access phase meets the last cycle of
-reset, and the read must then complete after one wait state. DIS_COUNT must
-read 1 afterwards, and every shadow word must read the reset value of the
-Interface Specification. The channels are configured through the shadow
-words, which are read back. Writes of unsupported QAM codes, with a partial
-strobe, to ID, to an unmapped address and to the snapshot window must end
-with ``pslverr`` and change nothing. The channels are then enabled, and each
-channel's first sample follows the clearing of CH_RESTART.
+values, and every port must stay inactive in every cycle in reset, the first
+included. In the last cycle of reset (the one that ends at the first edge with
+``rst_n`` high) no output may be high, and a beat offered there must not be
+taken. In the first cycle after reset the harness sets up an APB read of ID,
+presents an input beat for a disabled channel and holds the output ready.
+``s_axis_tready`` and ``pready`` must be high, the beat must be taken, the
+output must be idle, and the read must complete in the next cycle. The reset
+in mid-traffic of ``reset_mid`` instead starts the read so that its access
+phase meets the last cycle of reset, and the read must then complete after one
+wait state. DIS_COUNT must read 1 afterwards, and every shadow word must read
+the reset value of the Interface Specification. The channels are configured
+through the shadow words, which are read back. Writes of unsupported QAM
+codes, with a partial strobe, to ID, to an unmapped address and to the
+snapshot window must end with ``pslverr`` and change nothing. The channels are
+then enabled, and each channel's first sample follows the clearing of
+CH_RESTART.
 
 The directed tests run under ``--scenario NAME`` and drive the APB port from
 a script. A restart, an enable or a reconfiguration in mid-traffic starts a
@@ -804,8 +805,13 @@ disable        default       channel 10 of ``full_rate16`` disabled for 30,000
 snapshot       default       capture of channel 2 of ``meet``
 ``snapshot``   no snapshot   zero reads in the build without the snapshot port
 ``_nosnap``
+``snap_``      default       16 captures of channel 11 of ``meet``, each with
+``status``                   SNAP_STATUS read back to back from START to DONE
 irq            default       LOCK, OUT_DROP, IN_OVERFLOW, IRQ_SET, W1C and the
                              level of ``irq``
+``reset_``     default       11 resets with ``irq`` high, idle and in
+``access``                   mid-traffic, with the output ready or stalled,
+                             and a write held through the reset
 =============  ============  ==================================================
 
 A read of IRQ_SET, which is write-only, must end with ``pslverr`` and read
@@ -833,6 +839,49 @@ in or after the cycle of the write.
 The port cannot tell a lost event in the clear cycle from one more cycle of
 counter latency, so this check and the one of a cause set in the cycle of its
 W1C are weaker than the rule.
+
+In ``snap_status`` channels 2, 5 and 11 of ``meet`` run, and channel 11 is
+captured 16 times. Every read of SNAP_STATUS from START until the capture ends
+must show exactly one of BUSY and DONE, the first read BUSY, with a count that
+never falls, and the read that shows DONE must show a count of 32. The reads
+follow each other without an idle cycle, one every two cycles, so a status
+that lasts a single cycle is seen by about half of the captures. The first
+read of each capture therefore starts at a random parity.
+
+Every round of ``reset_access`` sets IRQ_ENABLE and IRQ_SET to 0x004, so that
+``irq`` is high, and then resets the block. In the stalled rounds the output
+ready is held low until a beat is held. It stays low through a reset that
+meets a write, and toggles at random in the other resets, as in every reset of
+the harness. A held write of IRQ_ENABLE = 0x30F has its setup phase in the
+cycle before reset (reset in the access phase) or in the first cycle in reset
+(reset in the setup phase). The master ends the access phase at the first
+``pready``, in reset or not. In every cycle in reset, the first included, the
+four outputs that the Interface Specification names must be low, and they must
+also be low in the last cycle of reset. The held write must complete without
+``pslverr`` in the first cycle after reset, and IRQ_ENABLE must then read
+0x30F. After the other resets IRQ_ENABLE must read 0, and IRQ_STATUS and
+``irq`` must be 0 after every round. The rounds are listed below.
+
+=====  =======  =======  =====================================  ======
+Round  Traffic  Output   Access                                 Reset
+                                                                cycles
+=====  =======  =======  =====================================  ======
+0      idle     ready    write, reset in the access phase       3
+1      idle     ready    write, reset in the setup phase        3
+2      idle     ready    read of ID set up in the first cycle   2
+                         after reset
+3      running  ready    write, reset in the access phase       3
+4      running  stalled  write, reset in the access phase       3
+5      running  ready    write, reset in the setup phase        1
+6      running  stalled  write, reset in the setup phase        2
+7      running  stalled  read of ID set up in the first cycle   1
+                         after reset
+8      running  stalled  read of ID set up in the last cycle    3
+                         with ``rst_n`` low
+9      running  stalled  write, reset in the access phase       1
+10     running  ready    read of ID set up in the last cycle    1
+                         with ``rst_n`` low
+=====  =======  =======  =====================================  ======
 
 A test run with ``--measure`` is started by ``dv/harness/tqm_report.py``,
 which passes the harness output on and then checks the targets. The MER must
