@@ -125,8 +125,9 @@ module tqm_agc
           pshort: '0,
           plong: '0,
           armed: '0,
-          bhi: '0,
-          blo: '0
+          prev_on: '0,
+          prev_mid: '0,
+          corr: '0
       };
     end
   end
@@ -402,13 +403,13 @@ module tqm_agc
   assign gate.gate  = gate_q;
 
   // ---------------------------------------------------------------------------
-  // Band-edge powers, checked by the sequencer
+  // Band-edge correlation, checked by the sequencer
   // ---------------------------------------------------------------------------
   band_t band_rd;
   band_t band_wr;
-  band_t band_met;
+  corr_t corr_met;
 
-  assign band_rd = '{hi: rd_ctx.bhi, lo: rd_ctx.blo};
+  assign band_rd = '{prev_on: rd_ctx.prev_on, prev_mid: rd_ctx.prev_mid, corr: rd_ctx.corr};
 
   tqm_agc_edge u_edge (
       .clk     (clk),
@@ -418,11 +419,10 @@ module tqm_agc
       .band_rd (band_rd),
       .freeze  (gate_q.freeze),
       .band_wr (band_wr),
-      .band_met(band_met)
+      .corr_met(corr_met)
   );
 
-  assign met.band_hi = band_met.hi;
-  assign met.band_lo = band_met.lo;
+  assign met.band_corr = corr_met;
 
   // ---------------------------------------------------------------------------
   // Averages and count for the write
@@ -859,8 +859,9 @@ module tqm_agc
         pshort: next_q[2].pshort,
         plong: next_q[2].plong,
         armed: next_q[2].armed,
-        bhi: band_wr.hi,
-        blo: band_wr.lo
+        prev_on: band_wr.prev_on,
+        prev_mid: band_wr.prev_mid,
+        corr: band_wr.corr
     };
   end
 

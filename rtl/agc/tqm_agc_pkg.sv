@@ -20,9 +20,8 @@ package tqm_agc_pkg;
   localparam int unsigned PnW = 16;
   localparam int unsigned RecipW = 16;
   localparam int unsigned LogW = 16;  // power report, U5.11
-  localparam int unsigned BandW = 24;  // band-edge power average
-  localparam int unsigned BandShift = 8;
-  localparam int unsigned EdgeW = DataW + 1;  // component of z_on +- j z_mid
+  localparam int unsigned CorrRound = 8;  // rounding of the correlation c
+  localparam int unsigned CorrShift = 8;  // step of its average
   localparam int unsigned TAgcCtx = TAgcRd + 1;  // context word after the read
 
   localparam logic [ArmW-1:0] ArmCount = 11'd1024;
@@ -61,16 +60,18 @@ package tqm_agc_pkg;
     logic [PowW-1:0]     pshort;
     logic [PowW-1:0]     plong;
     logic [ArmW-1:0]     armed;
-    logic [BandW-1:0]    bhi;
-    logic [BandW-1:0]    blo;
+    cplx_t               prev_on;
+    cplx_t               prev_mid;
+    corr_t               corr;
   } agc_ctx_t;
 
   localparam int unsigned AgcCtxW = $bits(agc_ctx_t);
 
-  // Band-edge power averages
+  // Band-edge correlation fields
   typedef struct packed {
-    logic [BandW-1:0] hi;
-    logic [BandW-1:0] lo;
+    cplx_t prev_on;
+    cplx_t prev_mid;
+    corr_t corr;
   } band_t;
 
 endpackage

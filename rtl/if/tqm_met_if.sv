@@ -4,31 +4,32 @@
 
 // Every field is valid in the cycle TMet after issue.
 interface tqm_met_if;
-  logic        valid;
+  import tqm_pkg::*;
+
+  logic         valid;
 
   // slicer
-  logic [15:0] mer_db;  // last complete window, Q8.8 dB
-  logic        mer_new;  // a window completed with this symbol
-  logic [15:0] err_short;  // short error power
+  logic  [15:0] mer_db;  // last complete window, Q8.8 dB
+  logic         mer_new;  // a window completed with this symbol
+  logic  [15:0] err_short;  // short error power
 
   // equalizer
-  logic [15:0] cma_cost;  // short CMA cost
-  logic [15:0] tap_energy;  // last complete measure
-  logic        coef_sat;  // a coefficient saturated in this slot
+  logic  [15:0] cma_cost;  // short CMA cost
+  logic  [15:0] tap_energy;  // last complete measure
+  logic         coef_sat;  // a coefficient saturated in this slot
 
   // carrier
-  logic        fd_lock;
-  logic        sweep_expired;  // dwell at the sweep position expired
-  logic        phase_jump;
-  logic        phase_dir;  // 1 for +90 degrees
-  logic        phase_dir_valid;  // phase_dir holds a direction
-  logic [31:0] car_freq;  // fine loop integrator, cycles per symbol 2^-32
+  logic         fd_lock;
+  logic         sweep_expired;  // dwell at the sweep position expired
+  logic         phase_jump;
+  logic         phase_dir;  // 1 for +90 degrees
+  logic         phase_dir_valid;  // phase_dir holds a direction
+  logic  [31:0] car_freq;  // fine loop integrator, cycles per symbol 2^-32
 
   // timing and gain
-  logic [31:0] tim_freq;  // loop integrator
-  logic [15:0] power;  // long average power, log scale
-  logic [23:0] band_hi;  // band-edge power average above the carrier
-  logic [23:0] band_lo;  // band-edge power average below the carrier
+  logic  [31:0] tim_freq;  // loop integrator
+  logic  [15:0] power;  // long average power, log scale
+  corr_t        band_corr;  // band-edge correlation average
 
   modport slc(output valid, output mer_db, output mer_new, output err_short);
   modport eq(output cma_cost, output tap_energy, output coef_sat);
@@ -41,7 +42,7 @@ interface tqm_met_if;
       output car_freq
   );
   modport tim(output tim_freq);
-  modport agc(output power, output band_hi, output band_lo);
+  modport agc(output power, output band_corr);
   modport sup(
       input valid,
       input mer_db,
@@ -58,7 +59,6 @@ interface tqm_met_if;
       input car_freq,
       input tim_freq,
       input power,
-      input band_hi,
-      input band_lo
+      input band_corr
   );
 endinterface

@@ -23,6 +23,7 @@ package tqm_pkg;
   localparam int unsigned CoefW      = 24;  // stored equalizer coefficient
   localparam int unsigned PhaseAccW  = 24;  // DCO and coarse mixer phase
   localparam int unsigned TimNcoW    = 32;  // timing NCO, U8.24 samples
+  localparam int unsigned CorrW      = 24;  // band-edge correlation component
 
   localparam int unsigned BufDepth   = 32;  // samples per channel
   localparam int unsigned BufBanks   = 4;
@@ -259,6 +260,11 @@ package tqm_pkg;
     logic signed [DecW-1:0] i;
   } dec_t;
 
+  typedef struct packed {
+    logic signed [CorrW-1:0] q;
+    logic signed [CorrW-1:0] i;
+  } corr_t;
+
   // One half-symbol pair, mid then on-time
   typedef struct packed {
     cplx_t on;
@@ -298,8 +304,7 @@ package tqm_pkg;
     // verilog_format: off
     logic        phase_dir;      // 1 for +90 degrees
     logic        phase_dir_valid;  // phase_dir holds a direction
-    logic [23:0] band_hi;        // band-edge power average above the carrier
-    logic [23:0] band_lo;        // band-edge power average below the carrier
+    corr_t       band_corr;      // band-edge correlation average
     logic        sweep_expired;  // dwell at the sweep position expired
     // verilog_format: on
   } metric_t;

@@ -394,77 +394,175 @@ module tqm_sup
   end
 
   // ---------------------------------------------------------------------------
-  // Band-edge check for the channel's next symbol, 4 |D - T| <= S
+  // Band-edge check for the channel's next symbol, Vi >= |Vq|
   // ---------------------------------------------------------------------------
-  localparam int unsigned SumShift = 10;
-  localparam int unsigned TermShift = 5;
-  localparam int unsigned SumW = BandAvgW + 1;
-  localparam int unsigned TermW = 32;
-  localparam int unsigned ErrorW = TermW - TermShift + 1;
-  localparam int unsigned CheckW = ErrorW + 3;
+  localparam int unsigned FreqW = 32;
+  localparam int unsigned TurnW = 5;  // fine frequency in 1/32 turns
+  localparam int unsigned TurnLsb = FreqW - TurnW;
+  localparam int unsigned UnitW = 10;  // C and S, 256 for 1.0
+  localparam int unsigned UnitDigits = (UnitW + 1) / 2;
+  localparam int unsigned TurnProdW = CorrW + UnitW;
 
-  localparam int unsigned FreqW = 16;
-  localparam int unsigned FreqDigits = FreqW / 2;
+  typedef logic [UnitDigits-1:0][2:0] unit_digits_t;
+  typedef logic [TurnProdW-1:0] turn_word_t;
 
-  logic signed [       SumW-1:0]      band_diff_q;
-  logic        [       SumW-1:0]      band_sum_q;
-  logic        [ FreqDigits-1:0][2:0] band_digits;
-  logic        [ FreqDigits-1:0][2:0] band_digits_q;
-  logic        [      TermW-1:0]      band_part_sum;
-  logic        [      TermW-1:0]      band_part_carry;
-  logic        [      TermW-1:0]      band_part_sum_q;
-  logic        [      TermW-1:0]      band_part_carry_q;
-  logic signed [      TermW-1:0]      band_prod_q;
-  logic signed [     ErrorW-1:0]      band_error_q;
-  logic                               band_q;
-  logic signed [SumW-SumShift:0]      band_scale;
-  logic signed [     CheckW-1:0]      band_lead;
-  logic signed [     CheckW-1:0]      band_lag;
+  // round(256 cos(2 pi step / 32)) over the first quadrant
+  function automatic logic signed [UnitW-1:0] quadrant_cos(input logic [3:0] step);
+    case (step)
+      4'd0:    return 10'sd256;
+      4'd1:    return 10'sd251;
+      4'd2:    return 10'sd237;
+      4'd3:    return 10'sd213;
+      4'd4:    return 10'sd181;
+      4'd5:    return 10'sd142;
+      4'd6:    return 10'sd98;
+      4'd7:    return 10'sd50;
+      default: return 10'sd0;
+    endcase
+  endfunction
 
-  assign band_scale = signed'({1'b0, band_sum_q[SumW-1:SumShift]});
-  assign band_lead  = CheckW'(signed'({1'b0, band_sum_q})) - (CheckW'(band_error_q) <<< 2);
-  assign band_lag   = CheckW'(signed'({1'b0, band_sum_q})) + (CheckW'(band_error_q) <<< 2);
+  logic         [    TurnW-1:0] turn;
+  logic signed  [    UnitW-1:0] cos_first;
+  logic signed  [    UnitW-1:0] sin_first;
+  logic signed  [    UnitW-1:0] turn_cos;
+  logic signed  [    UnitW-1:0] turn_sin;
+  unit_digits_t                 cos_neg_digits;
+  unit_digits_t                 sin_neg_digits;
+  unit_digits_t                 sin_digits;
+  turn_word_t                   vi_sum;
+  turn_word_t                   vi_carry;
+  turn_word_t                   vq_sum;
+  turn_word_t                   vq_carry;
+  turn_word_t                   vi;
+  turn_word_t                   vq;
 
-  // The frequency is recoded as it is captured, and its product with the sum
-  // stays in carry-save form for a stage, because a plain 16 x 16 multiply
-  // from the metric registers missed the clock.
+  corr_t                        corr_q;
+  unit_digits_t                 cos_neg_digits_q;
+  unit_digits_t                 sin_neg_digits_q;
+  unit_digits_t                 sin_digits_q;
+  turn_word_t                   vi_sum_q;
+  turn_word_t                   vi_carry_q;
+  turn_word_t                   vq_sum_q;
+  turn_word_t                   vq_carry_q;
+  logic signed  [TurnProdW-1:0] vi_q;
+  logic signed  [TurnProdW-1:0] vq_q;
+  logic                         band_q;
+
+  // I1 rounded to 1/32 turn, and its C and S from the first quadrant, turned
+  // on by a quarter for each quadrant
+  assign turn      = met.car_freq[FreqW-1:TurnLsb] + TurnW'(met.car_freq[TurnLsb-1]);
+  assign cos_first = quadrant_cos({1'b0, turn[2:0]});
+  assign sin_first = quadrant_cos(4'd8 - {1'b0, turn[2:0]});
+
+  always_comb begin
+    case (turn[4:3])
+      2'd0: begin
+        turn_cos = cos_first;
+        turn_sin = sin_first;
+      end
+      2'd1: begin
+        turn_cos = -sin_first;
+        turn_sin = cos_first;
+      end
+      2'd2: begin
+        turn_cos = -cos_first;
+        turn_sin = -sin_first;
+      end
+      default: begin
+        turn_cos = sin_first;
+        turn_sin = -cos_first;
+      end
+    endcase
+  end
+
   tqm_booth #(
-      .Width(FreqW)
-  ) u_band_digits (
-      .value (met.car_freq[31:16]),
-      .negate(1'b0),
-      .digits(band_digits)
+      .Width(UnitW)
+  ) u_cos_neg_digits (
+      .value (turn_cos),
+      .negate(1'b1),
+      .digits(cos_neg_digits)
   );
 
-  tqm_mul_cs #(
-      .XW    (SumW - SumShift + 1),
-      .Digits(FreqDigits),
-      .Width (TermW)
-  ) u_band_prod (
-      .x     (band_scale),
-      .digits(band_digits_q),
-      .sum   (band_part_sum),
-      .carry (band_part_carry)
+  tqm_booth #(
+      .Width(UnitW)
+  ) u_sin_neg_digits (
+      .value (turn_sin),
+      .negate(1'b1),
+      .digits(sin_neg_digits)
+  );
+
+  tqm_booth #(
+      .Width(UnitW)
+  ) u_sin_digits (
+      .value (turn_sin),
+      .negate(1'b0),
+      .digits(sin_digits)
+  );
+
+  // -Q turned back by I1, Vi = -(Q.i C + Q.q S) and Vq = Q.i S - Q.q C
+  tqm_dot_cs #(
+      .XW      (CorrW),
+      .Digits  (UnitDigits),
+      .Width   (TurnProdW),
+      .Products(2)
+  ) u_vi (
+      .x     ({corr_q.q, corr_q.i}),
+      .digits({sin_neg_digits_q, cos_neg_digits_q}),
+      .addend('0),
+      .sum   (vi_sum),
+      .carry (vi_carry)
+  );
+
+  tqm_dot_cs #(
+      .XW      (CorrW),
+      .Digits  (UnitDigits),
+      .Width   (TurnProdW),
+      .Products(2)
+  ) u_vq (
+      .x     ({corr_q.q, corr_q.i}),
+      .digits({cos_neg_digits_q, sin_digits_q}),
+      .addend('0),
+      .sum   (vq_sum),
+      .carry (vq_carry)
+  );
+
+  tqm_add_split #(
+      .Width(TurnProdW)
+  ) u_vi_add (
+      .a       (vi_sum_q),
+      .b       (vi_carry_q),
+      .carry_in(1'b0),
+      .sum     (vi)
+  );
+
+  tqm_add_split #(
+      .Width(TurnProdW)
+  ) u_vq_add (
+      .a       (vq_sum_q),
+      .b       (vq_carry_q),
+      .carry_in(1'b0),
+      .sum     (vq)
   );
 
   always_ff @(posedge clk) begin
     if (met.valid) begin
-      band_diff_q   <= signed'({1'b0, met.band_hi}) - signed'({1'b0, met.band_lo});
-      band_sum_q    <= SumW'(met.band_hi) + SumW'(met.band_lo);
-      band_digits_q <= band_digits;
+      corr_q           <= met.band_corr;
+      cos_neg_digits_q <= cos_neg_digits;
+      sin_neg_digits_q <= sin_neg_digits;
+      sin_digits_q     <= sin_digits;
     end
     if (live_q[TMet+1]) begin
-      band_part_sum_q   <= band_part_sum;
-      band_part_carry_q <= band_part_carry;
+      vi_sum_q   <= vi_sum;
+      vi_carry_q <= vi_carry;
+      vq_sum_q   <= vq_sum;
+      vq_carry_q <= vq_carry;
     end
     if (live_q[TMet+2]) begin
-      band_prod_q <= signed'(band_part_sum_q + band_part_carry_q);
+      vi_q <= signed'(vi);
+      vq_q <= signed'(vq);
     end
     if (live_q[TMet+3]) begin
-      band_error_q <= ErrorW'(band_diff_q) - ErrorW'(band_prod_q >>> TermShift);
-    end
-    if (live_q[TMet+4]) begin
-      band_q <= (band_lead >= 0) && (band_lag >= 0);
+      band_q <= (vi_q >= vq_q) && (vi_q >= -vq_q);
     end
   end
 

@@ -13,7 +13,6 @@ package tqm_sup_pkg;
   localparam int unsigned HoldW = 8;
   localparam int unsigned DivW = 9;
   localparam int unsigned FrozenW = 12;
-  localparam int unsigned BandAvgW = 24;
 
   typedef logic [TimerW-1:0] timer_t;
 
