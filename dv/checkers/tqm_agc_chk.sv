@@ -10,20 +10,24 @@ module tqm_agc_chk
     input logic                rst_n,
     input logic                slot_valid,
     input logic                slot_reseed,
+    input logic                slot_init,
+    input logic  [AgcCtxW-1:0] rd_data,
     input logic                interp_valid,
+    input pair_t               interp_pair,
     input logic                mf_valid,
     input logic                gate_valid,
     input gate_t               gate,
     input logic                scaled_valid,
-    input logic  [  BandW-1:0] band_hi,
-    input logic  [  BandW-1:0] band_lo,
+    input corr_t               band_corr,
     input logic                wr_valid,
     input logic  [AgcCtxW-1:0] wr_data
 );
 
   agc_ctx_t written;
+  agc_ctx_t read_back;
 
-  assign written = agc_ctx_t'(wr_data);
+  assign written   = agc_ctx_t'(wr_data);
+  assign read_back = agc_ctx_t'(rd_data);
 
   // ---------------------------------------------------------------------------
   // Fixed latencies
@@ -55,9 +59,25 @@ module tqm_agc_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_valid && slot_reseed |-> ##TAgcWr written.plong == written.pshort);
 
-  a_band_of_written :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_valid |-> ##TMet {band_hi, band_lo} == $past(
-      {written.bhi, written.blo}, TMet - TAgcWr
+  a_corr_of_written :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_valid |-> ##TMet band_corr == $past(
+      written.corr, TMet - TAgcWr
+  ));
+
+  a_pair_of_interp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_valid |-> ##TAgcWr {written.prev_on, written.prev_mid} == $past(
+      {interp_pair.on, interp_pair.mid}, TAgcWr - TInterp
+  ));
+
+  // A frozen slot writes back the average that it read
+  localparam int unsigned ReadAge = TAgcWr - TAgcRd - 1;
+
+  a_corr_held_when_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_valid && !slot_init ##TGate gate_valid && gate.freeze
+      |-> ##(TAgcWr - TGate) written.corr == $past(
+      read_back.corr, ReadAge
   ));
 
   a_impulse_freezes :
@@ -76,13 +96,15 @@ bind tqm_agc tqm_agc_chk u_agc_chk (
     .rst_n       (rst_n),
     .slot_valid  (slot.valid),
     .slot_reseed (slot.slot.mode.reseed),
+    .slot_init   (slot.slot.init),
+    .rd_data     (seg.rd_data),
     .interp_valid(interp.valid),
+    .interp_pair (interp.pair),
     .mf_valid    (mf.valid),
     .gate_valid  (gate.valid),
     .gate        (gate.gate),
     .scaled_valid(scaled.valid),
-    .band_hi     (met.band_hi),
-    .band_lo     (met.band_lo),
+    .band_corr   (met.band_corr),
     .wr_valid    (seg.wr_valid),
     .wr_data     (seg.wr_data)
 );

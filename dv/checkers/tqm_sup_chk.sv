@@ -25,8 +25,7 @@ module tqm_sup_chk
     input logic                     wr_valid,
     input logic       [SupCtxW-1:0] wr_data,
     input logic                     met_valid,
-    input logic       [       23:0] band_hi,
-    input logic       [       23:0] band_lo,
+    input corr_t                    band_corr,
     input logic       [       31:0] car_freq,
     input mode_t      [  NumCh-1:0] mode,
     input logic       [  NumCh-1:0] save,
@@ -78,18 +77,39 @@ module tqm_sup_chk
   // ---------------------------------------------------------------------------
   // Band-edge check of the metrics, written for the next symbol
   // ---------------------------------------------------------------------------
-  longint band_diff;
-  longint band_sum;
-  longint band_term;
-  longint band_error;
+  // C and S of the first quadrant, 256 cos(2 pi k / 32) rounded
+  localparam longint QuadrantCos[9] = '{256, 251, 237, 213, 181, 142, 98, 50, 0};
+
+  longint turn;
+  longint turn_cos;
+  longint turn_sin;
+  longint band_vi;
+  longint band_vq;
   logic   band_ref;
 
   always_comb begin
-    band_diff  = longint'(band_hi) - longint'(band_lo);
-    band_sum   = longint'(band_hi) + longint'(band_lo);
-    band_term  = (longint'($signed(car_freq[31:16])) * (band_sum >>> 10)) >>> 5;
-    band_error = band_diff - band_term;
-    band_ref   = 4 * ((band_error < 0) ? -band_error : band_error) <= band_sum;
+    turn = ((longint'($signed(car_freq)) + (longint'(1) << 26)) >>> 27) & 31;
+    case (turn / 8)
+      0: begin
+        turn_cos = QuadrantCos[turn%8];
+        turn_sin = QuadrantCos[8-turn%8];
+      end
+      1: begin
+        turn_cos = -QuadrantCos[8-turn%8];
+        turn_sin = QuadrantCos[turn%8];
+      end
+      2: begin
+        turn_cos = -QuadrantCos[turn%8];
+        turn_sin = -QuadrantCos[8-turn%8];
+      end
+      default: begin
+        turn_cos = QuadrantCos[8-turn%8];
+        turn_sin = -QuadrantCos[turn%8];
+      end
+    endcase
+    band_vi  = -(longint'(band_corr.i) * turn_cos + longint'(band_corr.q) * turn_sin);
+    band_vq  = longint'(band_corr.i) * turn_sin - longint'(band_corr.q) * turn_cos;
+    band_ref = band_vi >= ((band_vq < 0) ? -band_vq : band_vq);
   end
 
   a_band_of_metrics :
@@ -182,8 +202,7 @@ bind tqm_sup tqm_sup_chk u_sup_chk (
     .wr_valid    (seg.wr_valid),
     .wr_data     (seg.wr_data),
     .met_valid   (met.valid),
-    .band_hi     (met.band_hi),
-    .band_lo     (met.band_lo),
+    .band_corr   (met.band_corr),
     .car_freq    (met.car_freq),
     .mode        (mode.mode),
     .save        (mode.save),

@@ -16,7 +16,8 @@ module tqm_agc_tb;
 
   localparam longint RqTable[5] = '{52429, 26214, 12483, 6394, 3084};
   localparam longint G0Table[5] = '{262144, 370688, 537344, 750592, 1080832};
-  localparam longint BandMax = (longint'(1) << 24) - 1;
+  localparam longint GainTop = (longint'(1) << 24) - 1;
+  localparam longint CorrTop = (longint'(1) << 23) - 1;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and interfaces
@@ -54,8 +55,12 @@ module tqm_agc_tb;
     longint pshort;
     longint plong;
     longint armed;
-    longint bhi;
-    longint blo;
+    longint prev_on_i;
+    longint prev_on_q;
+    longint prev_mid_i;
+    longint prev_mid_q;
+    longint corr_i;
+    longint corr_q;
   } ref_ctx_t;
 
   typedef struct {
@@ -84,6 +89,9 @@ module tqm_agc_tb;
   real                    phase    [Channels];
   real                    offset   [Channels];
   real                    level    [Channels];
+  real                    mid_gain [Channels];
+  int                     sat_step [Channels];
+  pair_t                  sat_pair [Channels];
   int                     burst    [Channels];
   int                     dropout  [Channels];
   logic     [AgcCtxW-1:0] store    [Channels];
@@ -131,13 +139,13 @@ module tqm_agc_tb;
   function automatic void reference(ref rec_t r);
     ref_ctx_t c;
     ref_ctx_t n;
-    longint p, q, hi, lo, g, pa, pn, e, step, gain;
-    longint on_i, on_q, mid_i, mid_q;
+    longint p, q, g, pa, pn, e, step, gain;
+    longint on_i, on_q, mid_i, mid_q, c_i, c_q, r_i, r_q;
     longint y     [4];
     longint f     [4];
     bit     armed;
 
-    if (r.init) c = '{G0Table[r.code], 0, 0, 0, 0, 0};
+    if (r.init) c = '{G0Table[r.code], 0, 0, 0, 0, 0, 0, 0, 0, 0};
     else c = ctx[r.ch];
 
     // power detection and gate
@@ -157,22 +165,33 @@ module tqm_agc_tb;
     else n.plong = c.plong + asr(p - c.plong, 8);
     n.armed = (c.armed + 1 > 1024) ? 1024 : c.armed + 1;
 
-    // band-edge powers, z_on + j z_mid and z_on - j z_mid
-    on_i  = r.interp.on.i;
-    on_q  = r.interp.on.q;
+    // band-edge correlation, c = o conj(o') - m conj(m')
+    on_i = r.interp.on.i;
+    on_q = r.interp.on.q;
     mid_i = r.interp.mid.i;
     mid_q = r.interp.mid.q;
-    hi    = rnd(mag2(on_i - mid_q, on_q + mid_i), 8);
-    lo    = rnd(mag2(on_i + mid_q, on_q - mid_i), 8);
-    if (hi > BandMax || lo > BandMax) count_hit("band power limited");
-    hi = (hi > BandMax) ? BandMax : hi;
-    lo = (lo > BandMax) ? BandMax : lo;
-    n.bhi = r.gate.freeze ? c.bhi : c.bhi + asr(hi - c.bhi, 8);
-    n.blo = r.gate.freeze ? c.blo : c.blo + asr(lo - c.blo, 8);
+    c_i = on_i * c.prev_on_i + on_q * c.prev_on_q - mid_i * c.prev_mid_i - mid_q * c.prev_mid_q;
+    c_q = on_q * c.prev_on_i - on_i * c.prev_on_q - mid_q * c.prev_mid_i + mid_i * c.prev_mid_q;
+    r_i = sat(rnd(c_i, 8), 24);
+    r_q = sat(rnd(c_q, 8), 24);
+    if (!r.gate.freeze) begin
+      if (rnd(c_i, 8) > CorrTop || rnd(c_q, 8) > CorrTop) count_hit("corr rounded above the top");
+      if (rnd(c_i, 8) < -CorrTop - 1 || rnd(c_q, 8) < -CorrTop - 1)
+        count_hit("corr rounded below the bottom");
+    end
+    if (r.gate.freeze && (r_i != c.corr_i || r_q != c.corr_q) &&
+        (on_i != c.prev_on_i || mid_q != c.prev_mid_q))
+      count_hit("corr held while the pair moves");
+    n.corr_i     = r.gate.freeze ? c.corr_i : c.corr_i + asr(r_i - c.corr_i, 8);
+    n.corr_q     = r.gate.freeze ? c.corr_q : c.corr_q + asr(r_q - c.corr_q, 8);
+    n.prev_on_i  = on_i;
+    n.prev_on_q  = on_q;
+    n.prev_mid_i = mid_i;
+    n.prev_mid_q = mid_q;
 
     // scaling by the gain read from the context
-    g = c.gain >>> 8;
-    f = '{r.mf.mid.i, r.mf.mid.q, r.mf.on.i, r.mf.on.q};
+    g            = c.gain >>> 8;
+    f            = '{r.mf.mid.i, r.mf.mid.q, r.mf.on.i, r.mf.on.q};
     foreach (f[k]) y[k] = sat(rnd(g * f[k], 10), 16);
     r.scaled.mid.i = 16'(y[0]);
     r.scaled.mid.q = 16'(y[1]);
@@ -189,9 +208,9 @@ module tqm_agc_tb;
     if (!r.gate.freeze) begin
       if (step >= (1 << 24) || step < -(1 << 24)) count_hit("gain step beyond 2^24");
       if (gain < 256) count_hit("gain at minimum");
-      if (gain > BandMax) count_hit("gain at maximum");
+      if (gain > GainTop) count_hit("gain at maximum");
     end
-    gain   = (gain < 256) ? 256 : (gain > BandMax) ? BandMax : gain;
+    gain   = (gain < 256) ? 256 : (gain > GainTop) ? GainTop : gain;
     n.gain = r.gate.freeze ? c.gain : gain;
 
     // power report of Pl'
@@ -216,6 +235,20 @@ module tqm_agc_tb;
     return DataW'($rtoi(x));
   endfunction
 
+  function automatic logic signed [DataW-1:0] large_side();
+    int magnitude;
+    magnitude = $urandom_range(24000, 32767);
+    return DataW'($urandom_range(0, 1) ? -magnitude : magnitude);
+  endfunction
+
+  // z j^turns
+  function automatic cplx_t quarter(cplx_t z, int turns);
+    cplx_t w;
+    w = z;
+    for (int k = 0; k < turns % 4; k++) w = '{q: w.i, i: -w.q};
+    return w;
+  endfunction
+
   function automatic rec_t issue(int ch);
     rec_t r;
     real  amp;
@@ -230,6 +263,10 @@ module tqm_agc_tb;
       agc_shift[ch] = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 5) : $urandom_range(6, 10);
       offset[ch] = ($urandom_range(0, 3) == 0) ? 0.0 : uniform(-0.25, 0.25);
       level[ch] = 200.0 + $urandom_range(0, 8000);
+      // A mid sample off the gain of the on-time one leaves a correlation
+      // that turns with the offset
+      mid_gain[ch] = ($urandom_range(0, 1) == 0) ? 1.0 : uniform(0.3, 1.6);
+      sat_step[ch] = 0;
       count_hit("init");
     end
     ctx_valid[ch] = 1;
@@ -244,7 +281,9 @@ module tqm_agc_tb;
     amp   = level[ch] * ((burst[ch] > 0) ? 20.0 : 1.0);
     noise = level[ch] / 8.0;
     if (burst[ch] > 0) burst[ch]--;
-    if (dropout[ch] == 0 && $urandom_range(0, 1999) == 0) dropout[ch] = $urandom_range(5, 30);
+    // Long dropouts under a fast gain loop drive the gain to its maximum
+    if (dropout[ch] == 0 && $urandom_range(0, 1999) == 0)
+      dropout[ch] = (agc_shift[ch] <= 5) ? $urandom_range(5, 120) : $urandom_range(5, 30);
     if (dropout[ch] > 0) begin
       amp   = 0.0;
       noise = 0.0;
@@ -253,8 +292,8 @@ module tqm_agc_tb;
     phase[ch] = phase[ch] + 6.283185307 * offset[ch];
     r.interp.on.i = clip(amp * $cos(phase[ch]) + noise * uniform(-1.0, 1.0));
     r.interp.on.q = clip(amp * $sin(phase[ch]) + noise * uniform(-1.0, 1.0));
-    r.interp.mid.i = clip(amp * $cos(phase[ch] - 3.14159265 * offset[ch]));
-    r.interp.mid.q = clip(amp * $sin(phase[ch] - 3.14159265 * offset[ch]));
+    r.interp.mid.i = clip(mid_gain[ch] * amp * $cos(phase[ch] - 3.14159265 * offset[ch]));
+    r.interp.mid.q = clip(mid_gain[ch] * amp * $sin(phase[ch] - 3.14159265 * offset[ch]));
     if ($urandom_range(0, 999) == 0) begin
       r.interp.on.i  = 16'sh7FFF;
       r.interp.on.q  = 16'sh7FFF;
@@ -269,8 +308,11 @@ module tqm_agc_tb;
       r.mf.mid.q = 16'(r.interp.mid.q >>> 2);
     end
 
+    if (sat_step[ch] == 0 && !r.init && ctx[ch].armed < 1000 && $urandom_range(0, 99) == 0)
+      sat_step[ch] = 1;
+
     // Power exactly on the impulse threshold, which raises no impulse
-    if (!r.init && !r.reseed && issued % 307 == 0) begin
+    if (sat_step[ch] == 0 && !r.init && !r.reseed && issued % 307 == 0) begin
       agc_ctx_t stored;
       longint   side;
       side           = 64 + 4 * longint'(issued % 397);
@@ -288,16 +330,33 @@ module tqm_agc_tb;
       count_hit("power on the threshold");
     end
 
+    // A large pair, then the same pair turned by a multiple of a quarter
+    // turn with its mid sample half a turn further, so that c lies on one
+    // axis at |o'|^2 + |m'|^2 and saturates. Both symbols come before
+    // impulse detection is armed, so that neither is frozen.
+    if (sat_step[ch] == 1) begin
+      r.interp.on.i  = large_side();
+      r.interp.on.q  = large_side();
+      r.interp.mid.i = large_side();
+      r.interp.mid.q = large_side();
+      r.freeze_in    = 1'b0;
+      sat_pair[ch]   = r.interp;
+      sat_step[ch]   = 2;
+    end else if (sat_step[ch] == 2) begin
+      int turns;
+      turns        = $urandom_range(0, 3);
+      r.interp.on  = quarter(sat_pair[ch].on, turns);
+      r.interp.mid = quarter(sat_pair[ch].mid, turns + 2);
+      r.freeze_in  = 1'b0;
+      sat_step[ch] = 0;
+    end
+
     reference(r);
     ctx[ch] = r.next;
 
     if (r.gate.impulse) count_hit("impulse");
     if (r.gate.loss) count_hit("loss");
     if (r.reseed && r.next.armed == 1024) count_hit("reseed armed");
-    if (4 * ((r.next.bhi > r.next.blo) ? r.next.bhi - r.next.blo : r.next.blo - r.next.bhi) <=
-        r.next.bhi + r.next.blo)
-      count_hit("band balanced");
-    else count_hit("band unbalanced");
     if (r.gate.freeze) count_hit("frozen");
     return r;
   endfunction
@@ -309,13 +368,18 @@ module tqm_agc_tb;
     agc_ctx_t got;
     got = agc_ctx_t'(seg.wr_data);
     if (got.gain !== GainAccW'(r.next.gain) || got.pshort !== PowW'(r.next.pshort) ||
-        got.plong !== PowW'(r.next.plong) || got.armed !== ArmW'(r.next.armed) ||
-        got.bhi !== BandW'(r.next.bhi) || got.blo !== BandW'(r.next.blo)) begin
+        got.plong !== PowW'(r.next.plong) || got.armed !== ArmW'(r.next.armed)) begin
       errors++;
-      $error(
-          "ch %0d: context gain %0d ps %0d pl %0d armed %0d bhi %0d blo %0d, expected %0d %0d %0d %0d %0d %0d",
-          r.ch, got.gain, got.pshort, got.plong, got.armed, got.bhi, got.blo, r.next.gain,
-          r.next.pshort, r.next.plong, r.next.armed, r.next.bhi, r.next.blo);
+      $error("ch %0d: context gain %0d ps %0d pl %0d armed %0d, expected %0d %0d %0d %0d", r.ch,
+             got.gain, got.pshort, got.plong, got.armed, r.next.gain, r.next.pshort, r.next.plong,
+             r.next.armed);
+    end
+    if (got.prev_on !== r.interp.on || got.prev_mid !== r.interp.mid ||
+        got.corr.i !== CorrW'(r.next.corr_i) || got.corr.q !== CorrW'(r.next.corr_q)) begin
+      errors++;
+      $error("ch %0d: context pair %h %h corr %0d %0d, expected %h %h %0d %0d", r.ch, got.prev_on,
+             got.prev_mid, got.corr.i, got.corr.q, r.interp.on, r.interp.mid, r.next.corr_i,
+             r.next.corr_q);
     end
   endtask
 
@@ -370,11 +434,11 @@ module tqm_agc_tb;
       end
 
       r = rec_at(cyc - TMet);
-      if (r.live && (met.power !== LogW'(r.power) || met.band_hi !== BandW'(r.next.bhi) ||
-                     met.band_lo !== BandW'(r.next.blo))) begin
+      if (r.live && (met.power !== LogW'(r.power) || met.band_corr.i !== CorrW'(r.next.corr_i) ||
+                     met.band_corr.q !== CorrW'(r.next.corr_q))) begin
         errors++;
-        $error("ch %0d: power %0d band %0d %0d, expected %0d %0d %0d", r.ch, met.power,
-               met.band_hi, met.band_lo, r.power, r.next.bhi, r.next.blo);
+        $error("ch %0d: power %0d corr %0d %0d, expected %0d %0d %0d", r.ch, met.power,
+               met.band_corr.i, met.band_corr.q, r.power, r.next.corr_i, r.next.corr_q);
       end
 
       // inputs of the next cycle
@@ -430,10 +494,10 @@ module tqm_agc_tb;
       "power on the threshold",
       "loss",
       "reseed armed",
-      "band balanced",
-      "band unbalanced",
       "frozen",
-      "band power limited",
+      "corr rounded above the top",
+      "corr rounded below the bottom",
+      "corr held while the pair moves",
       "gain step beyond 2^24",
       "gain at minimum",
       "gain at maximum"
@@ -449,6 +513,7 @@ module tqm_agc_tb;
       phase[ch]     = 0.0;
       burst[ch]     = 0;
       dropout[ch]   = 0;
+      sat_step[ch]  = 0;
     end
     foreach (recs[k]) recs[k].live = 0;
     slot.valid   = 1'b0;

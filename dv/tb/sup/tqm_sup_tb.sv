@@ -113,8 +113,8 @@ module tqm_sup_tb;
     bit          phase_dir;
     bit          phase_valid;
     bit          band_ok;       // check of this symbol, used by the next one
-    int          band_hi;
-    int          band_lo;
+    longint      corr_i;
+    longint      corr_q;
     bit          band_used;
     bit          coef_sat;
     logic [31:0] car_freq;
@@ -155,6 +155,9 @@ module tqm_sup_tb;
   logic       [  NumCh-1:0] enable;
   logic       [  NumCh-1:0] saved;
   logic       [  NumCh-1:0] restart;
+
+  longint                   turn_cos   [      32];
+  longint                   turn_sin   [      32];
 
   longint                   cyc;
   int                       errors;
@@ -242,7 +245,7 @@ module tqm_sup_tb;
       n.div  = 0;
     end
     r.band_used = c.band;
-    n.band = band_check(r.band_hi, r.band_lo, r.car_freq);
+    n.band = band_check(r.corr_i, r.corr_q, r.car_freq);
     r.band_ok = n.band;
 
     if (r.next != s) n.timer = 0;
@@ -308,30 +311,94 @@ module tqm_sup_tb;
     endcase
   endfunction
 
-  // 4 |D - T| <= S with T = 2 f S at the precision of the check
-  function automatic bit band_check(int band_hi, int band_lo, logic [31:0] car_freq);
-    longint diff, sum, freq, term, error;
-    diff  = longint'(band_hi) - longint'(band_lo);
-    sum   = longint'(band_hi) + longint'(band_lo);
-    freq  = longint'($signed(car_freq[31:16]));
-    term  = (freq * (sum >>> 10)) >>> 5;
-    error = diff - term;
-    return 4 * ((error < 0) ? -error : error) <= sum;
+  // I1 rounded to 1/32 turn
+  function automatic int turn_of(logic [31:0] car_freq);
+    return int'(((longint'($signed(car_freq)) + (longint'(1) << 26)) >>> 27) & 31);
   endfunction
 
-  // Averages and a fine frequency with the wanted check, most of them as a
-  // channel shows them (|f| below 1/8) and some anywhere in the range
+  // -Q turned back by I1 lies within 45 degrees of the positive real axis
+  function automatic bit band_check(longint corr_i, longint corr_q, logic [31:0] car_freq);
+    longint vi, vq;
+    int k;
+    k  = turn_of(car_freq);
+    vi = -(corr_i * turn_cos[k] + corr_q * turn_sin[k]);
+    vq = corr_i * turn_sin[k] - corr_q * turn_cos[k];
+    return vi >= ((vq < 0) ? -vq : vq);
+  endfunction
+
+  function automatic longint corr_full();
+    return longint'($signed(24'($urandom)));
+  endfunction
+
+  // Fine frequencies as a channel shows them (|f| below 1/8), anywhere, on
+  // both sides of a rounding boundary of the turn and near half a turn
+  function automatic logic [31:0] freq_draw();
+    int unsigned roll = $urandom_range(0, 99);
+    if (roll < 55) return 32'($signed($urandom_range(0, 1 << 30)) - (1 << 29));
+    if (roll < 75) return $urandom;
+    if (roll < 88)
+      return 32'($urandom_range(0, 31) << 27) - 32'(1 << 26) - 32'($urandom_range(0, 1));
+    if (roll < 94) return 32'h7FFF_FFFF - 32'($urandom_range(0, 1) * $urandom_range(0, 1 << 26));
+    return 32'h8000_0000 + 32'($urandom_range(0, 1) * $urandom_range(0, 1 << 26));
+  endfunction
+
+  // Correlations anywhere in range, small, at the ends of the range, zero,
+  // and with -Q turned back exactly onto one of the two 45-degree lines
+  function automatic void corr_draw(ref rec_t r);
+    int     k;
+    int     roll;
+    longint t;
+    k    = turn_of(r.car_freq);
+    roll = $urandom_range(0, 99);
+    if (roll < 40) begin
+      r.corr_i = corr_full();
+      r.corr_q = corr_full();
+    end else if (roll < 60) begin
+      r.corr_i = longint'($urandom_range(0, 2046)) - 1023;
+      r.corr_q = longint'($urandom_range(0, 2046)) - 1023;
+    end else if (roll < 68) begin
+      r.corr_i = $urandom_range(0, 1) ? -(longint'(1) << 23) : (longint'(1) << 23) - 1;
+      r.corr_q = $urandom_range(0, 1) ? -(longint'(1) << 23) : (longint'(1) << 23) - 1;
+    end else if (roll < 72) begin
+      r.corr_i = 0;
+      r.corr_q = 0;
+    end else begin
+      t = longint'($urandom_range(0, 46340)) - 23170;
+      if (roll < 86) begin
+        r.corr_i = (turn_sin[k] - turn_cos[k]) * t;
+        r.corr_q = -(turn_cos[k] + turn_sin[k]) * t;
+      end else begin
+        r.corr_i = (turn_cos[k] + turn_sin[k]) * t;
+        r.corr_q = (turn_sin[k] - turn_cos[k]) * t;
+      end
+    end
+  endfunction
+
+  function automatic void band_count(rec_t r);
+    longint vi, vq, below;
+    int k;
+    k     = turn_of(r.car_freq);
+    vi    = -(r.corr_i * turn_cos[k] + r.corr_q * turn_sin[k]);
+    vq    = r.corr_i * turn_sin[k] - r.corr_q * turn_cos[k];
+    below = (longint'($signed(r.car_freq)) + (longint'(1) << 26)) & ((longint'(1) << 27) - 1);
+    count_hit($sformatf("band turn in quadrant %0d", k / 8));
+    if (below == 0) count_hit("band turn rounded up at a boundary");
+    if (below == (longint'(1) << 27) - 1) count_hit("band turn rounded down at a boundary");
+    if ($signed(r.car_freq) >= 32'sh7C00_0000) count_hit("band turn near +1/2");
+    if ($signed(r.car_freq) < -32'sh7C00_0000) count_hit("band turn near -1/2");
+    if (r.corr_i == 0 && r.corr_q == 0) count_hit("band of a zero correlation");
+    else if (vi == vq && vi > 0) count_hit("band with Vi = Vq");
+    else if (vi == -vq && vi > 0) count_hit("band with Vi = -Vq");
+  endfunction
+
   function automatic void band_draw(ref rec_t r, input bit want);
     for (int k = 0; k < 1000; k++) begin
-      r.band_hi = $urandom_range(0, (1 << 24) - 1);
-      r.band_lo = $urandom_range(0, 3) == 0 ? $urandom_range(0, 1023) :
-          $urandom_range(0, (1 << 24) - 1);
-      if ($urandom_range(0, 1)) r.band_lo = r.band_hi + $signed($urandom_range(0, 8192)) - 4096;
-      if (r.band_lo < 0 || r.band_lo >= (1 << 24)) r.band_lo = r.band_hi;
-      r.car_freq = $urandom;
-      if ($urandom_range(0, 3) != 0)
-        r.car_freq = 32'($signed($urandom_range(0, 1 << 30)) - (1 << 29));
-      if (band_check(r.band_hi, r.band_lo, r.car_freq) == want) return;
+      r.car_freq = freq_draw();
+      corr_draw(r);
+      if (band_check(r.corr_i, r.corr_q, r.car_freq) == want) begin
+        band_count(r);
+        return;
+      end
     end
     errors++;
     $error("no band-edge inputs found for check %b", want);
@@ -430,6 +497,7 @@ module tqm_sup_tb;
     rec_t  r;
     mode_t m;
     bit    en;
+    int    long_odds;
 
     r.live  = 1;
     r.ch    = ch;
@@ -476,9 +544,12 @@ module tqm_sup_tb;
     if (r.next != r.state) begin
       linger[ch] = $urandom_range(0, 4) == 0 ? 0 : $urandom_range(20, 400);
       // Long stays reach the fine step in ACQUIRE and TRACK and the failed
-      // windows of TRACK and WARM.
+      // windows of TRACK and WARM. They are twice as frequent in TRACK at
+      // 256-QAM, where only a channel without a timeout reaches the failed
+      // window.
       goal[ch]   = pick_goal(r.next);
-      if (r.next inside {SUP_ACQUIRE, SUP_TRACK} && $urandom_range(0, 3) == 0) begin
+      long_odds  = (r.next == SUP_TRACK && qam[ch] == QAM256) ? 1 : 3;
+      if (r.next inside {SUP_ACQUIRE, SUP_TRACK} && $urandom_range(0, long_odds) == 0) begin
         linger[ch] = $urandom_range(3900, 4700);
       end
       if (r.next == SUP_WARM && $urandom_range(0, 2) == 0) begin
@@ -710,8 +781,7 @@ module tqm_sup_tb;
       met.car_freq        <= r.car_freq;
       met.tim_freq        <= r.tim_freq;
       met.power           <= r.power;
-      met.band_hi         <= 24'(r.band_hi);
-      met.band_lo         <= 24'(r.band_lo);
+      met.band_corr       <= '{q: CorrW'(r.corr_q), i: CorrW'(r.corr_i)};
 
       cyc                 <= now;
     end
@@ -724,7 +794,7 @@ module tqm_sup_tb;
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
-  localparam int NumRequired = 36;
+  localparam int NumRequired = 47;
 
   string required[NumRequired] = '{
       "SUP_OFF to SUP_ACQUIRE",
@@ -762,10 +832,26 @@ module tqm_sup_tb;
       "failed window in TRACK at 256",
       "failed window in TRACK at other",
       "failed window in WARM",
-      "TRACK timeout after the fine step"
+      "TRACK timeout after the fine step",
+      "band turn in quadrant 0",
+      "band turn in quadrant 1",
+      "band turn in quadrant 2",
+      "band turn in quadrant 3",
+      "band turn rounded up at a boundary",
+      "band turn rounded down at a boundary",
+      "band turn near +1/2",
+      "band turn near -1/2",
+      "band with Vi = Vq",
+      "band with Vi = -Vq",
+      "band of a zero correlation"
   };
 
   initial begin
+    // C and S of each turn, round(256 cos(2 pi k / 32)) and the sine
+    for (int k = 0; k < 32; k++) begin
+      turn_cos[k] = longint'($floor(256.0 * $cos(6.283185307179586 * k / 32.0) + 0.5));
+      turn_sin[k] = longint'($floor(256.0 * $sin(6.283185307179586 * k / 32.0) + 0.5));
+    end
     rst_n   = 1'b0;
     issued  = 0;
     next_ch = 0;
