@@ -140,10 +140,10 @@ rules are in the Datapath Specification and the test plan.
        symbol, so the constellation stands still and the channel reports
        LOCKED with wrong data.
      - serious
-     - Before LOCKED the imbalance of the band-edge powers ahead of the
-       matched filter is compared with twice the fine loop frequency, and a
-       lock whose spectrum lies about Rs/4 from the loop frequency is
-       rejected.
+     - Before LOCKED the symbol-rate correlation of the signal ahead of the
+       matched filter, turned back by the fine loop frequency, must lie
+       within 45 degrees of its place at a true lock, so a lock whose
+       spectrum lies about Rs/4 from the loop frequency is rejected.
      - Top-level tests band_edge_ci (16-QAM at ±14% and ±15% with the sweep
        at 0 and the offload off) and band_pass_ci (true locks of the same
        case).
@@ -362,9 +362,9 @@ findings are listed below, heaviest first.
        slope during a freeze were specified but not built.
      - serious
      - Built with the recovery machinery (second review, rows 1, 2 and 4).
-       The band-edge check compares the imbalance with the fine frequency,
-       and a frozen slot coasts the DCO on a smoothed slope and the timing
-       NCO on its integrator.
+       The band-edge check compares the angle of the band-edge correlation
+       with the fine frequency, and a frozen slot coasts the DCO on a
+       smoothed slope and the timing NCO on its integrator.
      - band_edge_ci, band_pass_ci, diverge_ci, diverge_track_ci,
        diverge_lock_ci, diverge_warm_ci, timeout_cold_ci, fm_impulse7_ci,
        car unit testbench. fm_impulse1_ci stays in group known, because a

@@ -22,20 +22,23 @@ them one cycle after ``TAgcRd`` (cycle 12) and the unit writes them back at
 ``TAgcWr`` (cycle 34). On a slot with ``init`` set the read data is ignored
 and the reset values are used instead.
 
-==========  ==================  ===========================================  ==============
-Field       Format              Meaning                                      Reset
-==========  ==================  ===========================================  ==============
-``gain``    U6.18, 24 bits      gain accumulator G                           G0, Table below
-``pshort``  unsigned 32         short power average Ps                       0
-``plong``   unsigned 32         long power average Pl                        0
-``armed``   unsigned 11         symbols since init, saturating at 1,024      0
-``bhi``     unsigned 24         upper band-edge power Bhi                    0
-``blo``     unsigned 24         lower band-edge power Blo                    0
-==========  ==================  ===========================================  ==============
+============  ====================  ===========================================  ==============
+Field         Format                Meaning                                      Reset
+============  ====================  ===========================================  ==============
+``gain``      U6.18, 24 bits        gain accumulator G                           G0, Table below
+``pshort``    unsigned 32           short power average Ps                       0
+``plong``     unsigned 32           long power average Pl                        0
+``armed``     unsigned 11           symbols since init, saturating at 1,024      0
+``prev_on``   complex, signed 16    z_on of the previous symbol, o'              0
+``prev_mid``  complex, signed 16    z_mid of the previous symbol, m'             0
+``corr``      complex, signed 24    band-edge correlation average Q              0
+============  ====================  ===========================================  ==============
 
 The packed struct ``agc_ctx_t`` of ``tqm_agc_pkg`` holds the fields in the
-order ``gain``, ``pshort``, ``plong``, ``armed``, ``bhi``, ``blo`` from the
-most significant bit down, 147 bits in all (``AgcCtxW``).
+order ``gain``, ``pshort``, ``plong``, ``armed``, ``prev_on``, ``prev_mid``,
+``corr`` from the most significant bit down, 211 bits in all (``AgcCtxW``).
+A complex field holds its q component above its i component (``cplx_t``,
+``corr_t``).
 
 Power Detection
 ~~~~~~~~~~~~~~~
@@ -73,8 +76,8 @@ threshold, where the short average needs up to six symbols to cross it. The
 matched filter and the FFE delay a burst by several symbols on its way to
 the gain error, the timing and carrier detectors and the equalizer error,
 so those updates are held before the burst reaches them. Only the long
-average and the band-edge powers, which work on the pair, see the rise of a
-burst below the threshold. The lead was settled on the bit-exact model
+average and the band-edge correlation, which work on the pair, see the rise
+of a burst below the threshold. The lead was settled on the bit-exact model
 (``make model-burst``), with bursts of 20, 12 and 10 dB at 16-, 64- and
 256-QAM and 1 and 7 MBd, each run against a twin without the burst. The
 following table gives the sums over the 18 bursts.
@@ -96,15 +99,25 @@ was raised on the clean channels of the twins, ``hum_ci``,
 1,025th symbol after init on. The unit drives ``gate.freeze``,
 ``gate.impulse`` and ``gate.loss`` with ``gate.valid`` at ``TGate``.
 
-Band-Edge Powers
-~~~~~~~~~~~~~~~~
+Band-Edge Correlation
+~~~~~~~~~~~~~~~~~~~~~
 
-The unit forms Bhi' and Blo' of the Band-Edge Check in the Recovery chapter
-from the pair received at ``TInterp``, and keeps Bhi and Blo when freeze is
-high. The rounded powers rnd(mag2(z_on +- j z_mid), 8) are limited to
-2^24 - 1 before they enter the averages, so both fields stay within 24 bits
-for any input. The unit reports Bhi' and Blo' at ``TMet`` as
-``met.band_hi`` and ``met.band_lo``, and the sequencer makes the check.
+The unit correlates the pair (m, o) = (z_mid, z_on) received at ``TInterp``
+with the pair (m', o') of the channel's previous symbol, read from
+``prev_mid`` and ``prev_on``, and averages the result in ``corr`` (Q):
+
+* c = o conj(o') - m conj(m') (exact, at most 2^32 in magnitude)
+* c.i = o.i o'.i + o.q o'.q - m.i m'.i - m.q m'.q
+* c.q = o.q o'.i - o.i o'.q - m.q m'.i + m.i m'.q
+* r = sat(rnd(c, 8), 24), each component
+* Q' = Q + asr(r - Q, 8) when freeze is low
+* Q' = Q when freeze is high
+
+Q' lies between Q and r, so it stays within 24 bits without a further limit.
+The pair is stored on every symbol, frozen or not (``prev_on``' = o and
+``prev_mid``' = m), so that the symbol after a freeze correlates with its
+true predecessor. The unit reports Q' at ``TMet`` as ``met.band_corr``, and
+the sequencer makes the Band-Edge Check of the Recovery chapter.
 
 Scaling
 ~~~~~~~
@@ -200,7 +213,7 @@ Port        Interface                   Cycle     Content
 ``gate``    ``tqm_gate_if.src``         24        freeze, impulse and loss
 ``mf``      ``tqm_pair_if.dst``         26        (f_mid, f_on)
 ``scaled``  ``tqm_pair_if.src``         29        (y_mid, y_on)
-``met``     ``tqm_met_if.agc``          48        ``power``, ``band_hi``, ``band_lo``
+``met``     ``tqm_met_if.agc``          48        ``power``, ``band_corr``
 ==========  ==========================  ========  =================================
 
 Pipeline
@@ -214,20 +227,20 @@ Cycle   Step
 ======  ================================================================
 13      context data, reset values on ``init``
 14      impulse threshold min(Pl 2^imp, 2^32 - 1)
-19      both interpolants squared, z_on +- j z_mid
-20      p and mag2(z_mid), band-edge components squared
-21      p - Ps and p - Pl, q against the threshold, band-edge powers
-        rounded
-22      Ps' and the updated Pl, band-edge differences
-23      impulse, loss and freeze, updated Bhi and Blo
-24      gate out, Pl', Bhi', Blo' and the count
-26      matched-filter pair multiplied by g, power report, Bhi' and Blo'
-        held for ``met``
+17      Booth digits of o', m' and their negated components
+19      both interpolants squared, pair held for the correlation
+20      p and mag2(z_mid), c in carry-save form
+21      p - Ps and p - Pl, q against the threshold, r
+22      Ps' and the updated Pl, r - Q
+23      impulse, loss and freeze, updated Q
+24      gate out, Pl', Q' and the count
+26      matched-filter pair multiplied by g, power report, Q' held for
+        ``met``
 29      scaled pair out, pn
 30      pn Rq
 31      e
 32      g e
 33      rnd(g e, a + 3)
-34      G', context write
-48      ``met.power``
+34      G', context write with the pair of the symbol
+48      ``met.power``, ``met.band_corr``
 ======  ================================================================

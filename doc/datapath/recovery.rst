@@ -905,38 +905,76 @@ Band-Edge Check
 
 At 16-QAM a carrier offset of +18% can read as -7% plus a quarter turn per
 symbol. The fourth-power detector and the slicer cannot tell such a lock from
-a true one, but the matched filter can, because the quarter turn is not
-removed ahead of it. The gain control forms, from the interpolator pair
-(z_mid, z_on) of every symbol that is not frozen,
+a true one, but the signal ahead of the matched filter can, because the
+quarter turn is not removed there. Ahead of the matched filter the signal is
+offset by the part of the loop frequency that the offload has not yet moved
+to the coarse mixer. That part is the fine frequency I1 (``met.car_freq``) at
+a true lock and I1 +- 1/4 at a quarter-turn lock.
 
-  Bhi' = Bhi + asr(usat(rnd(mag2(z_on + j z_mid), 8), 24) - Bhi, 8)
+The symbol-rate cyclic component of the signal lies only where its two band
+edges overlap, in a band of width alpha Rs centred on the carrier. Its
+correlation at a lag of one symbol therefore turns by the spectral offset of
+the signal in every symbol. The gain control measures it as the average Q of
+c = o conj(o') - m conj(m') over the interpolator pairs, as its Band-Edge
+Correlation section defines (``met.band_corr``). At zero offset and with the
+timing on the symbol instants the mid-sample product dominates, so Q lies on
+the negative real axis. A timing phase theta scales Q by cos(theta), and the
+timing loop holds theta near 0.
 
-  Blo' = Blo + asr(usat(rnd(mag2(z_on - j z_mid), 8), 24) - Blo, 8)
+From the metrics of the symbol the sequencer rounds I1 to 1/32 of a turn,
 
-as two unsigned 24-bit context fields (0 on init), and reports them as
-``met.band_hi`` and ``met.band_lo``. z_on + j z_mid passes +Rs/2 and rejects
--Rs/2, and z_on - j z_mid the reverse. Both averages stay within 24 bits
-because their inputs do.
+  k = asr(I1 + 2^26, 27) mod 32   (0 to 31)
 
-For a spectrum of width Rs offset by d cycles per symbol, (Bhi - Blo) /
-(Bhi + Blo) = (2 / pi) sin(pi d), which is close to 2 d. Ahead of the matched
-filter the signal is offset by the part of the loop frequency that the
-offload has not yet moved to the coarse mixer. That part is the fine
-frequency I1 (``met.car_freq``) at a true lock and I1 +- 1/4 at a
-quarter-turn lock. From the metrics of the symbol the sequencer forms
+with I1 in two's complement at 2^-32 cycles per symbol, and takes
+C = round(256 cos(2 pi k / 32)) and S = round(256 sin(2 pi k / 32)). It then
+forms, exactly,
 
-  D = Bhi' - Blo',   S = Bhi' + Blo',   f = asr(I1, 16)
+  Vi = -(Q.i C + Q.q S),   Vq = Q.i S - Q.q C
 
-  T = asr(f asr(S, 10), 5)
+  ``band`` = (Vi >= \|Vq\|)
 
-so that T is close to 2 f S with f in cycles per symbol, and
+so ``band`` is set when -Q turned back by I1 lies within 45 degrees of the
+positive real axis, and Q = 0 sets it. The following table gives C and S
+over the first quadrant. Each further quadrant turns them by a quarter, so
+k + 8 gives (-S, C).
 
-  ``band`` = (4 \|D - T\| <= S)
+=====  ====  ====  =====  ====  ====  =====  ====  ====
+k      C     S     k      C     S     k      C     S
+=====  ====  ====  =====  ====  ====  =====  ====  ====
+0      256   0     3      213   142   6      98    237
+1      251   50    4      181   181   7      50    251
+2      237   98    5      142   213   8      0     256
+=====  ====  ====  =====  ====  ====  =====  ====  ====
+
+A true lock leaves -Q turned back by I1 near the positive real axis, and a
+quarter-turn lock leaves it a quarter turn away, 45 degrees outside the
+window. The rounding of k moves the window by at most 1/64 of a turn.
+
+An echo scales the correlation but hardly turns it, so an echo channel at a
+true lock passes. A check on the power imbalance of the two band edges
+cannot serve, because an echo within about a symbol of the main path tilts
+the spectrum, and the imbalance then reads as a carrier offset. Under the
+-13 dBc reflection of "Performance of a 256-QAM Demodulator/Equalizer in a
+Cable Environment" (Table 3-5, 600 ns) and under a -8 dB half-symbol echo
+such a check sent true locks to COLD, some for good. Its relative imbalance,
+less the part expected from the fine frequency, read 0.34 to 0.45 on the
+quarter-turn locks of the table below and 0.23 to 0.40 on echo channels at
+zero offset, so no limit on it separates the two.
+
+A floating-point study at 24 dB covered echoes (none, 0.6 T at -13 dB with
+four phases, 0.5 T at -6, -8 and -10 dB with phases of +-90 degrees, 1.5 T
+and 2.5 T at -10 dB), roll-offs of 0.12, 0.18 and 0.25 and offsets of 0,
++0.15 and -0.10 cycles per symbol. The angle of Q gave the offset within
+0.005 cycles per symbol in every case but one, in which (roll-off 0.12,
++0.15 and the -8 dB half-symbol echo) the timing settled a quarter symbol
+off and the correlation vanished. The 99th percentile of the deviation of
+the running average was 0.01 to 0.03 cycles per symbol, against the quarter
+cycle between a true and a quarter-turn lock.
 
 The sequencer keeps ``band`` in its context (0 on init), and the decision of
-the channel's next symbol uses it. The product does not fit between the
-metrics at TMet and the decision, and the averages move by at most 1/256 per
-symbol, so the delay of one symbol costs nothing. TRACK and WARM go to
+the channel's next symbol uses it. The rotation does not fit between the
+metrics at TMet and the decision, and Q moves by at most 1/256 of its range
+per symbol, so the delay of one symbol costs nothing. TRACK and WARM go to
 LOCKED only with ``band`` set. When the full lock condition of either state
 holds with ``band`` clear, the next state is COLD.
 
@@ -949,10 +987,8 @@ Offset                     Roll-off  Offload   Result
 +18%                       0.18      on, off   stays in ACQUIRE near 11 dB
 +13% to +17%               0.18      on, off   stays in ACQUIRE near 11 dB
 +13% to +16%, -14%, -15%   0.25      on        stays in ACQUIRE near 11 dB
-+13% to +16%, -14%, -15%   0.25      off       quarter-turn lock at 20 to 23 dB,
-                                               \|D - T\| / S from 0.34 to 0.45
-+2% and +-10%              0.25      off       true lock, \|D - T\| / S at most
-                                               0.10
++13% to +16%, -14%, -15%   0.25      off       quarter-turn lock at 20 to 23 dB
++2% and +-10%              0.25      off       true lock
 =========================  ========  ========  ==================================
 
 With the offload on, the quarter-turn lock moves into the coarse mixer, and
@@ -961,9 +997,7 @@ any length is bounded near 11 dB there at a roll-off of 0.18, and the timing
 detector loses the pair of band edges that it works on, so the channel never
 reaches the hand-over. With the offload off (``offload_shift`` = 31, the
 reset value), the matched filter sees the same spectrum for both locks, and
-only the fine frequency tells them apart. A check of \|D\| against S / 4
-alone read 0.12 to 0.24 on the quarter-turn locks of the table and let every
-one of them reach LOCKED.
+only the fine frequency tells them apart.
 
 Interfaces
 ~~~~~~~~~~
@@ -1004,8 +1038,8 @@ Port                 Direction  Type                           Block
 
 The sequencer rules need the following additions outside these blocks: a
 ``reseed`` bit of ``mode_t`` for the gain control, a ``fine`` bit of
-``mode_t`` for the equalizer step, the ``band_hi`` and ``band_lo`` fields
-of the metric interface, and the context fields ``div``, ``frozen`` and
-``band`` of the sequencer, ``bhi`` and ``blo`` of the gain control, and
+``mode_t`` for the equalizer step, the ``band_corr`` field of the metric
+interface, and the context fields ``div``, ``frozen`` and ``band`` of the
+sequencer, ``prev_on``, ``prev_mid`` and ``corr`` of the gain control, and
 ``slope``, ``slope_avg1`` and ``slope_avg2`` of the carrier loop. The
 sequencer field ``below`` is no longer used.

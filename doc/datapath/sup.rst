@@ -62,7 +62,7 @@ Transitions
 The decision uses ``cfg.lock``, ``gate.impulse``, ``gate.loss`` and
 ``gate.freeze`` of the slot (``TGate``), ``met.err_short``,
 ``met.mer_db``, ``met.mer_new``, ``met.fd_lock``, ``met.sweep_expired``,
-``met.tap_energy``, ``met.cma_cost``, ``met.band_hi``, ``met.band_lo`` and
+``met.tap_energy``, ``met.cma_cost``, ``met.band_corr`` and
 ``met.car_freq`` (``TMet``), ``mode.saved_valid`` of the channel, and the
 channel's bit of ``csr.enable`` sampled at ``TSupWr``. ``band`` is the
 context bit of the Band-Edge Check in the Recovery chapter, formed from the
@@ -288,10 +288,10 @@ Cycle   Step
 ======  ================================================================
 41      context data, reset values on ``init``
 45      slicer result captured
-48      metrics captured, D and S of the band-edge check, f recoded
-49      threshold comparisons, f asr(S, 10) in carry-save form
-50      next state and counts, f asr(S, 10) summed
-51      D - T
-52      output beat, ``band`` for the context write
+48      metrics captured, k of the band-edge check, C and S recoded
+49      threshold comparisons, Vi and Vq in carry-save form
+50      next state and counts, Vi and Vq summed
+51      Vi against Vq and -Vq, ``band`` for the context write
+52      output beat
 54      mode flops, status, events and context write
 ======  ================================================================

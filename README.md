@@ -41,7 +41,7 @@ The table lists what the RTL contains.
 | AXI4-Stream input, 12-bit I/Q with a 4-bit channel tag, never stalled | built |
 | 16 channel contexts, slot scheduler with the issue spacing rule, context isolation by construction | built |
 | Coarse mixer on the read side of the sample buffer, cubic Farrow interpolator, 24-tap T/2 root-raised-cosine matched filter with four banks, Gardner detector, PI loop with acquisition and tracking gains, 32-bit NCO | built |
-| Digital AGC after the matched filter, impulse detection on the larger power of the interpolant pair ahead of it, signal-loss detection, band-edge power averages, reseed of the power references after the longest freeze | built; the gain itself is not reseeded after a level step (see Known Issues) |
+| Digital AGC after the matched filter, impulse detection on the larger power of the interpolant pair ahead of it, signal-loss detection, band-edge correlation average, reseed of the power references after the longest freeze | built; the gain itself is not reseeded after a level step (see Known Issues) |
 | 16-tap T/2 FFE and 24-tap DFE on 24 shared complex MAC lanes, both ahead of the derotator. The DFE runs blind in ACQUIRE on the equalizer output limited to the constellation's largest radius, with a programmable tap limit, and on the decision rotated back from the hand-over on. CMA then LMS with a fine step near lock, saturating coefficients, live and saved rows, tap energy, main tap and DFE presets per constellation and symbol rate | built |
 | Carrier loop with the fourth-power frequency detector, decision-directed phase tracking, third-order tracking in LOCKED and WARM, 24-bit DCO that coasts through a freeze on double averages of its frequency and of its slope settled before the burst, frequency offload into the coarse mixer, saved and restored frequency | built |
 | Sweep of the coarse frequency over +-16% in 4% steps, with skip bits and dwell expiry through COLD | built |
