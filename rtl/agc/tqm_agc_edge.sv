@@ -32,19 +32,16 @@ module tqm_agc_edge
   localparam int unsigned DiffW = CorrW + 1;
   localparam logic [ProdW-1:0] CorrHalf = ProdW'(1) << (CorrRound - 1);
 
-  // Digit sets of the stored pair
-  localparam int unsigned Sets = 6;
-  localparam int unsigned OnI = 0;
-  localparam int unsigned OnQ = 1;
-  localparam int unsigned OnQNeg = 2;
-  localparam int unsigned MidINeg = 3;
-  localparam int unsigned MidQ = 4;
-  localparam int unsigned MidQNeg = 5;
+  // Components of c, and its four terms in the order o o' then m m'
+  localparam int unsigned CompI = 0;
+  localparam int unsigned CompQ = 1;
+  localparam int unsigned Terms = 4;
 
   typedef logic [ProdW-1:0] word_t;
-  typedef logic [Sets-1:0][Digits-1:0][2:0] digit_sets_t;
+  typedef logic [Terms-1:0][DataW-1:0] term_x_t;
+  typedef logic [Terms-1:0][Digits-1:0][2:0] term_digits_t;
 
-  // A correlation component in carry-save form
+  // A product or a sum of products in carry-save form
   typedef struct packed {
     word_t sum;
     word_t carry;
@@ -79,42 +76,6 @@ module tqm_agc_edge
   end
 
   // ---------------------------------------------------------------------------
-  // Digits of the stored pair
-  // ---------------------------------------------------------------------------
-  logic        [Sets-1:0][DataW-1:0] set_value;
-  logic        [Sets-1:0]            set_negate;
-  digit_sets_t                       digits;
-  digit_sets_t                       digits_q;
-
-  assign set_value[OnI]      = prev_q.on.i;
-  assign set_value[OnQ]      = prev_q.on.q;
-  assign set_value[OnQNeg]   = prev_q.on.q;
-  assign set_value[MidINeg]  = prev_q.mid.i;
-  assign set_value[MidQ]     = prev_q.mid.q;
-  assign set_value[MidQNeg]  = prev_q.mid.q;
-
-  assign set_negate[OnI]     = 1'b0;
-  assign set_negate[OnQ]     = 1'b0;
-  assign set_negate[OnQNeg]  = 1'b1;
-  assign set_negate[MidINeg] = 1'b1;
-  assign set_negate[MidQ]    = 1'b0;
-  assign set_negate[MidQNeg] = 1'b1;
-
-  for (genvar k = 0; k < Sets; k++) begin : g_digits
-    tqm_booth #(
-        .Width(DataW)
-    ) u_digits (
-        .value (set_value[k]),
-        .negate(set_negate[k]),
-        .digits(digits[k])
-    );
-  end
-
-  always_ff @(posedge clk) begin
-    if (live[TInterp-2]) digits_q <= digits;
-  end
-
-  // ---------------------------------------------------------------------------
   // Pair of this symbol, stored for the next one
   // ---------------------------------------------------------------------------
   pair_t pair_q[PairHold];
@@ -133,90 +94,113 @@ module tqm_agc_edge
   // ---------------------------------------------------------------------------
   // Correlation c = o conj(o') - m conj(m')
   // ---------------------------------------------------------------------------
-  csa_t cs_i;
-  csa_t cs_q;
-  csa_t cs_i_q;
-  csa_t cs_q_q;
+  // c.i = o.i o'.i + o.q o'.q - m.i m'.i - m.q m'.q
+  // c.q = o.q o'.i - o.i o'.q - m.q m'.i + m.i m'.q
+  term_x_t             term_value;
+  term_x_t             term_x     [2];
+  logic    [Terms-1:0] term_negate[2];
+  corr_t               round_q;
+  // The shift of the rounding drops the low bits of the sums
+  /* verilator lint_off UNUSEDSIGNAL */
+  word_t               sum_full   [2];
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  tqm_dot_cs #(
-      .XW      (DataW),
-      .Digits  (Digits),
-      .Width   (ProdW),
-      .Products(4)
-  ) u_corr_i (
-      .x     ({pair_q[0].mid.q, pair_q[0].mid.i, pair_q[0].on.q, pair_q[0].on.i}),
-      .digits({digits_q[MidQNeg], digits_q[MidINeg], digits_q[OnQ], digits_q[OnI]}),
-      .addend(CorrHalf),
-      .sum   (cs_i.sum),
-      .carry (cs_i.carry)
-  );
+  assign term_value         = {prev_q.mid.q, prev_q.mid.i, prev_q.on.q, prev_q.on.i};
+  assign term_x[CompI]      = {pair_q[0].mid.q, pair_q[0].mid.i, pair_q[0].on.q, pair_q[0].on.i};
+  assign term_x[CompQ]      = {pair_q[0].mid.i, pair_q[0].mid.q, pair_q[0].on.i, pair_q[0].on.q};
+  assign term_negate[CompI] = 4'b1100;
+  assign term_negate[CompQ] = 4'b0110;
 
-  tqm_dot_cs #(
-      .XW      (DataW),
-      .Digits  (Digits),
-      .Width   (ProdW),
-      .Products(4)
-  ) u_corr_q (
-      .x     ({pair_q[0].mid.i, pair_q[0].mid.q, pair_q[0].on.i, pair_q[0].on.q}),
-      .digits({digits_q[MidQ], digits_q[MidINeg], digits_q[OnQNeg], digits_q[OnI]}),
-      .addend(CorrHalf),
-      .sum   (cs_q.sum),
-      .carry (cs_q.carry)
-  );
+  // Each product of a component is registered in carry-save form, and the
+  // four are summed in the next stage, because the trees of two and of four
+  // products missed the clock.
+  for (genvar comp = 0; comp < 2; comp++) begin : g_comp
+    term_digits_t digits;
+    term_digits_t digits_q;
+    csa_t         prod      [Terms];
+    csa_t         prod_q    [Terms];
+    csa_t         corr_cs;
+    csa_t         corr_cs_q;
 
-  always_ff @(posedge clk) begin
-    if (live[TInterp+1]) begin
-      cs_i_q <= cs_i;
-      cs_q_q <= cs_q;
+    for (genvar t = 0; t < Terms; t++) begin : g_term
+      tqm_booth #(
+          .Width(DataW)
+      ) u_digits (
+          .value (term_value[t]),
+          .negate(term_negate[comp][t]),
+          .digits(digits[t])
+      );
+
+      tqm_mul_cs #(
+          .XW    (DataW),
+          .Digits(Digits),
+          .Width (ProdW)
+      ) u_prod (
+          .x     (term_x[comp][t]),
+          .digits(digits_q[t]),
+          .sum   (prod[t].sum),
+          .carry (prod[t].carry)
+      );
+    end
+
+    tqm_csa #(
+        .Width(ProdW),
+        .Terms(2 * Terms + 1)
+    ) u_corr_csa (
+        .terms({prod_q[0], prod_q[1], prod_q[2], prod_q[3], CorrHalf}),
+        .sum  (corr_cs.sum),
+        .carry(corr_cs.carry)
+    );
+
+    tqm_add_split #(
+        .Width(ProdW)
+    ) u_sum (
+        .a       (corr_cs_q.sum),
+        .b       (corr_cs_q.carry),
+        .carry_in(1'b0),
+        .sum     (sum_full[comp])
+    );
+
+    always_ff @(posedge clk) begin
+      if (live[TInterp-2]) digits_q <= digits;
+      if (live[TInterp+1]) prod_q <= prod;
+      if (live[TInterp+2]) corr_cs_q <= corr_cs;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Rounding and average
   // ---------------------------------------------------------------------------
-  corr_t                   round_q;
   logic signed [DiffW-1:0] diff_i_q;
   logic signed [DiffW-1:0] diff_q_q;
-  corr_t                   upd_q;
-  // The shift of the rounding drops the low bits of the sums
-  /* verilator lint_off UNUSEDSIGNAL */
-  word_t                   sum_i;
-  word_t                   sum_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  tqm_add_split #(
-      .Width(ProdW)
-  ) u_sum_i (
-      .a       (cs_i_q.sum),
-      .b       (cs_i_q.carry),
-      .carry_in(1'b0),
-      .sum     (sum_i)
-  );
-
-  tqm_add_split #(
-      .Width(ProdW)
-  ) u_sum_q (
-      .a       (cs_q_q.sum),
-      .b       (cs_q_q.carry),
-      .carry_in(1'b0),
-      .sum     (sum_q)
-  );
+  logic signed [DiffW-1:0] step_i;
+  logic signed [DiffW-1:0] step_q;
+  corr_t                   upd;
 
   always_ff @(posedge clk) begin
-    if (live[TInterp+2]) begin
-      round_q <= '{q: corr_sat(sum_q[ProdW-1:CorrRound]), i: corr_sat(sum_i[ProdW-1:CorrRound])};
-    end
     if (live[TInterp+3]) begin
+      round_q <= '{
+          q: corr_sat(sum_full[CompQ][ProdW-1:CorrRound]),
+          i: corr_sat(sum_full[CompI][ProdW-1:CorrRound])
+      };
+    end
+    if (live[TGate-1]) begin
       diff_i_q <= DiffW'(round_q.i) - DiffW'(avg_q[2].i);
       diff_q_q <= DiffW'(round_q.q) - DiffW'(avg_q[2].q);
     end
-    if (live[TGate-1]) begin
-      upd_q <= '{
-          q: CorrW'(DiffW'(avg_q[2].q) + (diff_q_q >>> CorrShift)),
-          i: CorrW'(DiffW'(avg_q[2].i) + (diff_i_q >>> CorrShift))
-      };
+  end
+
+  // A frozen slot adds nothing to Q
+  always_comb begin
+    step_i = diff_i_q >>> CorrShift;
+    step_q = diff_q_q >>> CorrShift;
+    if (freeze) begin
+      step_i = '0;
+      step_q = '0;
     end
   end
+
+  assign upd = '{q: CorrW'(DiffW'(avg_q[2].q) + step_q), i: CorrW'(DiffW'(avg_q[2].i) + step_i)};
 
   // ---------------------------------------------------------------------------
   // Values for the write and the metrics
@@ -230,7 +214,7 @@ module tqm_agc_edge
       .clk  (clk),
       .rst_n(rst_n),
       .start(live[TGate]),
-      .d    (freeze ? avg_q[2] : upd_q),
+      .d    (upd),
       .stage(next_q)
   );
 
