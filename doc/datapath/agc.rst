@@ -227,12 +227,13 @@ Cycle   Step
 ======  ================================================================
 13      context data, reset values on ``init``
 14      impulse threshold min(Pl 2^imp, 2^32 - 1)
-17      Booth digits of o', m' and their negated components
+17      Booth digits of o' and m', signed for each component of c
 19      both interpolants squared, pair held for the correlation
-20      p and mag2(z_mid), c in carry-save form
-21      p - Ps and p - Pl, q against the threshold, r
-22      Ps' and the updated Pl, r - Q
-23      impulse, loss and freeze, updated Q
+20      p and mag2(z_mid), the eight products of c in carry-save form
+21      p - Ps and p - Pl, q against the threshold, products of each
+        component of c compressed
+22      Ps' and the updated Pl, r
+23      impulse, loss and freeze, r - Q
 24      gate out, Pl', Q' and the count
 26      matched-filter pair multiplied by g, power report, Q' held for
         ``met``
