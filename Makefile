@@ -216,7 +216,7 @@ SYNTH_UNITS := tqm_reg tqm_ctx tqm_car_mix tqm_tim tqm_agc tqm_eq tqm_car tqm_sl
 # sets, which for the context store are the segment widths of the unit packages.
 # Its interface ports still take the default width of their interface, so
 # such a unit is narrower than the one in the design.
-UNIT_PARAMETERS_tqm_ctx := TimW=120 LineW=736 AgcW=211 EqW=105 EqLineW=992 \
+UNIT_PARAMETERS_tqm_ctx := TimW=120 LineW=736 AgcW=195 EqW=105 EqLineW=992 \
                            CoefRowW=1920 CarW=751 SlcW=86 SupW=54
 
 synth-area:

@@ -64,10 +64,10 @@ module tqm_agc_chk
       written.corr, TMet - TAgcWr
   ));
 
-  a_pair_of_interp :
+  a_on_of_interp :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot_valid |-> ##TAgcWr {written.prev_on, written.prev_mid} == $past(
-      {interp_pair.on, interp_pair.mid}, TAgcWr - TInterp
+      slot_valid |-> ##TAgcWr written.prev_on == $past(
+      interp_pair.on, TAgcWr - TInterp
   ));
 
   // A frozen slot writes back the average that it read

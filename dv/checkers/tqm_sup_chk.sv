@@ -77,10 +77,14 @@ module tqm_sup_chk
   // ---------------------------------------------------------------------------
   // Band-edge check of the metrics, written for the next symbol
   // ---------------------------------------------------------------------------
-  // C and S of the first quadrant, 256 cos(2 pi k / 32) rounded
-  localparam longint QuadrantCos[9] = '{256, 251, 237, 213, 181, 142, 98, 50, 0};
+  // round(256 cos(2 pi k / 64)) for k = 0 to 16
+  // verilog_format: off
+  localparam longint UnitCos[17] = '{256, 255, 251, 245, 237, 226, 213, 198, 181, 162, 142, 121,
+                                     98, 74, 50, 25, 0};
+  // verilog_format: on
 
   longint turn;
+  longint turn_step;
   longint turn_cos;
   longint turn_sin;
   longint band_vi;
@@ -88,28 +92,13 @@ module tqm_sup_chk
   logic   band_ref;
 
   always_comb begin
-    turn = ((longint'($signed(car_freq)) + (longint'(1) << 26)) >>> 27) & 31;
-    case (turn / 8)
-      0: begin
-        turn_cos = QuadrantCos[turn%8];
-        turn_sin = QuadrantCos[8-turn%8];
-      end
-      1: begin
-        turn_cos = -QuadrantCos[8-turn%8];
-        turn_sin = QuadrantCos[turn%8];
-      end
-      2: begin
-        turn_cos = -QuadrantCos[turn%8];
-        turn_sin = -QuadrantCos[8-turn%8];
-      end
-      default: begin
-        turn_cos = QuadrantCos[8-turn%8];
-        turn_sin = -QuadrantCos[turn%8];
-      end
-    endcase
-    band_vi  = -(longint'(band_corr.i) * turn_cos + longint'(band_corr.q) * turn_sin);
-    band_vq  = longint'(band_corr.i) * turn_sin - longint'(band_corr.q) * turn_cos;
-    band_ref = band_vi >= ((band_vq < 0) ? -band_vq : band_vq);
+    turn      = (longint'($signed(car_freq)) + (longint'(1) << 26)) >>> 27;
+    turn_step = (turn < 0) ? -turn : turn;
+    turn_cos  = UnitCos[turn_step];
+    turn_sin  = (turn < 0) ? -UnitCos[16-turn_step] : UnitCos[16-turn_step];
+    band_vi   = longint'(band_corr.i) * turn_cos + longint'(band_corr.q) * turn_sin;
+    band_vq   = longint'(band_corr.q) * turn_cos - longint'(band_corr.i) * turn_sin;
+    band_ref  = 256 * ((band_vq < 0) ? -band_vq : band_vq) <= 106 * band_vi;
   end
 
   a_band_of_metrics :

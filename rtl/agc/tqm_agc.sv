@@ -126,7 +126,6 @@ module tqm_agc
           plong: '0,
           armed: '0,
           prev_on: '0,
-          prev_mid: '0,
           corr: '0
       };
     end
@@ -409,7 +408,7 @@ module tqm_agc
   band_t band_wr;
   corr_t corr_met;
 
-  assign band_rd = '{prev_on: rd_ctx.prev_on, prev_mid: rd_ctx.prev_mid, corr: rd_ctx.corr};
+  assign band_rd = '{prev_on: rd_ctx.prev_on, corr: rd_ctx.corr};
 
   tqm_agc_edge u_edge (
       .clk     (clk),
@@ -860,7 +859,6 @@ module tqm_agc
         plong: next_q[2].plong,
         armed: next_q[2].armed,
         prev_on: band_wr.prev_on,
-        prev_mid: band_wr.prev_mid,
         corr: band_wr.corr
     };
   end

@@ -26,16 +26,15 @@ module tqm_agc_edge
   localparam int unsigned WrStage = (TAgcWr - TGate - 1) / 4;
   localparam int unsigned MetStage = (TMet - TGate - 1) / 4;
 
-  localparam int unsigned ProdW = 2 * DataW + 2;
+  localparam int unsigned ProdW = 2 * DataW + 1;
   localparam int unsigned Digits = DataW / 2;
-  localparam int unsigned RoundW = ProdW - CorrRound;
   localparam int unsigned DiffW = CorrW + 1;
-  localparam logic [ProdW-1:0] CorrHalf = ProdW'(1) << (CorrRound - 1);
 
-  // Components of c, and its four terms in the order o o' then m m'
+  // Components of c, and its four terms in the order m o' then o m
   localparam int unsigned CompI = 0;
   localparam int unsigned CompQ = 1;
   localparam int unsigned Terms = 4;
+  localparam int unsigned StoredTerms = 2;
 
   typedef logic [ProdW-1:0] word_t;
   typedef logic [Terms-1:0][DataW-1:0] term_x_t;
@@ -47,18 +46,16 @@ module tqm_agc_edge
     word_t carry;
   } csa_t;
 
-  function automatic logic signed [CorrW-1:0] corr_sat(input logic [RoundW-1:0] value);
-    logic [RoundW-CorrW:0] top;
-    top = value[RoundW-1:CorrW-1];
-    if (top == '0 || top == '1) return value[CorrW-1:0];
-    return value[RoundW-1] ? {1'b1, {(CorrW - 1) {1'b0}}} : {1'b0, {(CorrW - 1) {1'b1}}};
+  function automatic logic signed [CorrW-1:0] corr_sat(input logic [ProdW-1:0] value);
+    if (value[ProdW-1] == value[CorrW-1]) return value[CorrW-1:0];
+    return value[ProdW-1] ? {1'b1, {(CorrW - 1) {1'b0}}} : {1'b0, {(CorrW - 1) {1'b1}}};
   endfunction
 
   // ---------------------------------------------------------------------------
   // Context values
   // ---------------------------------------------------------------------------
   corr_t avg_q  [ReadHold];
-  pair_t prev_q;
+  cplx_t prev_q;
 
   tqm_hold #(
       .data_t(corr_t),
@@ -72,7 +69,7 @@ module tqm_agc_edge
   );
 
   always_ff @(posedge clk) begin
-    if (live[TAgcCtx]) prev_q <= '{on: band_rd.prev_on, mid: band_rd.prev_mid};
+    if (live[TAgcCtx]) prev_q <= band_rd.prev_on;
   end
 
   // ---------------------------------------------------------------------------
@@ -92,22 +89,20 @@ module tqm_agc_edge
   );
 
   // ---------------------------------------------------------------------------
-  // Correlation c = o conj(o') - m conj(m')
+  // Correlation c = m conj(o') - o conj(m)
   // ---------------------------------------------------------------------------
-  // c.i = o.i o'.i + o.q o'.q - m.i m'.i - m.q m'.q
-  // c.q = o.q o'.i - o.i o'.q - m.q m'.i + m.i m'.q
+  // c.i = m.i o'.i + m.q o'.q - o.i m.i - o.q m.q
+  // c.q = m.q o'.i - m.i o'.q - o.q m.i + o.i m.q
   term_x_t             term_value;
   term_x_t             term_x     [2];
   logic    [Terms-1:0] term_negate[2];
-  corr_t               round_q;
-  // The shift of the rounding drops the low bits of the sums
-  /* verilator lint_off UNUSEDSIGNAL */
-  word_t               sum_full   [2];
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [CorrW-1:0] corr_r     [2];
 
-  assign term_value         = {prev_q.mid.q, prev_q.mid.i, prev_q.on.q, prev_q.on.i};
-  assign term_x[CompI]      = {pair_q[0].mid.q, pair_q[0].mid.i, pair_q[0].on.q, pair_q[0].on.i};
-  assign term_x[CompQ]      = {pair_q[0].mid.i, pair_q[0].mid.q, pair_q[0].on.i, pair_q[0].on.q};
+  // The digits of o' are recoded from the context, those of m as the pair
+  // arrives
+  assign term_value         = {interp.pair.mid.q, interp.pair.mid.i, prev_q.q, prev_q.i};
+  assign term_x[CompI]      = {pair_q[0].on.q, pair_q[0].on.i, pair_q[0].mid.q, pair_q[0].mid.i};
+  assign term_x[CompQ]      = {pair_q[0].on.i, pair_q[0].on.q, pair_q[0].mid.i, pair_q[0].mid.q};
   assign term_negate[CompI] = 4'b1100;
   assign term_negate[CompQ] = 4'b0110;
 
@@ -115,12 +110,14 @@ module tqm_agc_edge
   // four are summed in the next stage, because the trees of two and of four
   // products missed the clock.
   for (genvar comp = 0; comp < 2; comp++) begin : g_comp
-    term_digits_t digits;
-    term_digits_t digits_q;
-    csa_t         prod      [Terms];
-    csa_t         prod_q    [Terms];
-    csa_t         corr_cs;
-    csa_t         corr_cs_q;
+    term_digits_t             digits;
+    term_digits_t             digits_q;
+    csa_t                     prod      [Terms];
+    csa_t                     prod_q    [Terms];
+    csa_t                     corr_cs;
+    csa_t                     corr_cs_q;
+    word_t                    corr_full;
+    logic         [CorrW-1:0] corr_r_q;
 
     for (genvar t = 0; t < Terms; t++) begin : g_term
       tqm_booth #(
@@ -145,9 +142,9 @@ module tqm_agc_edge
 
     tqm_csa #(
         .Width(ProdW),
-        .Terms(2 * Terms + 1)
+        .Terms(2 * Terms)
     ) u_corr_csa (
-        .terms({prod_q[0], prod_q[1], prod_q[2], prod_q[3], CorrHalf}),
+        .terms({prod_q[0], prod_q[1], prod_q[2], prod_q[3]}),
         .sum  (corr_cs.sum),
         .carry(corr_cs.carry)
     );
@@ -158,49 +155,90 @@ module tqm_agc_edge
         .a       (corr_cs_q.sum),
         .b       (corr_cs_q.carry),
         .carry_in(1'b0),
-        .sum     (sum_full[comp])
+        .sum     (corr_full)
     );
 
     always_ff @(posedge clk) begin
-      if (live[TInterp-2]) digits_q <= digits;
+      if (live[TInterp-2]) digits_q[StoredTerms-1:0] <= digits[StoredTerms-1:0];
+      if (interp.valid) digits_q[Terms-1:StoredTerms] <= digits[Terms-1:StoredTerms];
       if (live[TInterp+1]) prod_q <= prod;
       if (live[TInterp+2]) corr_cs_q <= corr_cs;
     end
+
+    always_ff @(posedge clk) begin
+      if (live[TInterp+3]) corr_r_q <= corr_sat(corr_full);
+    end
+
+    assign corr_r[comp] = corr_r_q;
   end
 
   // ---------------------------------------------------------------------------
-  // Rounding and average
+  // Average, Q' = Q + rnd(r - Q, 8)
   // ---------------------------------------------------------------------------
-  logic signed [DiffW-1:0] diff_i_q;
-  logic signed [DiffW-1:0] diff_q_q;
-  logic signed [DiffW-1:0] step_i;
-  logic signed [DiffW-1:0] step_q;
-  corr_t                   upd;
+  logic  [DiffW-1:0] diff     [2];
+  // The step drops the low bits of the difference
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [DiffW-1:0] diff_q   [2];
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [CorrW-1:0] step     [2];
+  logic              step_half[2];
+  logic  [CorrW-1:0] upd_value[2];
+  corr_t             upd;
+
+  tqm_add_split #(
+      .Width(DiffW)
+  ) u_diff_i (
+      .a       (DiffW'($signed(corr_r[CompI]))),
+      .b       (~DiffW'(avg_q[2].i)),
+      .carry_in(1'b1),
+      .sum     (diff[CompI])
+  );
+
+  tqm_add_split #(
+      .Width(DiffW)
+  ) u_diff_q (
+      .a       (DiffW'($signed(corr_r[CompQ]))),
+      .b       (~DiffW'(avg_q[2].q)),
+      .carry_in(1'b1),
+      .sum     (diff[CompQ])
+  );
 
   always_ff @(posedge clk) begin
-    if (live[TInterp+3]) begin
-      round_q <= '{
-          q: corr_sat(sum_full[CompQ][ProdW-1:CorrRound]),
-          i: corr_sat(sum_full[CompI][ProdW-1:CorrRound])
-      };
-    end
-    if (live[TGate-1]) begin
-      diff_i_q <= DiffW'(round_q.i) - DiffW'(avg_q[2].i);
-      diff_q_q <= DiffW'(round_q.q) - DiffW'(avg_q[2].q);
+    if (live[TGate-1]) diff_q <= diff;
+  end
+
+  // The rounding half enters as the carry of the update. A frozen slot adds
+  // nothing to Q.
+  for (genvar comp = 0; comp < 2; comp++) begin : g_step
+    always_comb begin
+      step[comp]      = CorrW'($signed(diff_q[comp][DiffW-1:CorrShift]));
+      step_half[comp] = diff_q[comp][CorrShift-1];
+      if (freeze) begin
+        step[comp]      = '0;
+        step_half[comp] = 1'b0;
+      end
     end
   end
 
-  // A frozen slot adds nothing to Q
-  always_comb begin
-    step_i = diff_i_q >>> CorrShift;
-    step_q = diff_q_q >>> CorrShift;
-    if (freeze) begin
-      step_i = '0;
-      step_q = '0;
-    end
-  end
+  tqm_add_split #(
+      .Width(CorrW)
+  ) u_upd_i (
+      .a       (avg_q[2].i),
+      .b       (step[CompI]),
+      .carry_in(step_half[CompI]),
+      .sum     (upd_value[CompI])
+  );
 
-  assign upd = '{q: CorrW'(DiffW'(avg_q[2].q) + step_q), i: CorrW'(DiffW'(avg_q[2].i) + step_i)};
+  tqm_add_split #(
+      .Width(CorrW)
+  ) u_upd_q (
+      .a       (avg_q[2].q),
+      .b       (step[CompQ]),
+      .carry_in(step_half[CompQ]),
+      .sum     (upd_value[CompQ])
+  );
+
+  assign upd = '{q: upd_value[CompQ], i: upd_value[CompI]};
 
   // ---------------------------------------------------------------------------
   // Values for the write and the metrics
@@ -218,11 +256,7 @@ module tqm_agc_edge
       .stage(next_q)
   );
 
-  assign band_wr = '{
-          prev_on: pair_q[PairStage].on,
-          prev_mid: pair_q[PairStage].mid,
-          corr: next_q[WrStage]
-      };
+  assign band_wr  = '{prev_on: pair_q[PairStage].on, corr: next_q[WrStage]};
   assign corr_met = next_q[MetStage];
 
 endmodule

@@ -20,8 +20,7 @@ package tqm_agc_pkg;
   localparam int unsigned PnW = 16;
   localparam int unsigned RecipW = 16;
   localparam int unsigned LogW = 16;  // power report, U5.11
-  localparam int unsigned CorrRound = 8;  // rounding of the correlation c
-  localparam int unsigned CorrShift = 8;  // step of its average
+  localparam int unsigned CorrShift = 8;  // step of the correlation average
   localparam int unsigned TAgcCtx = TAgcRd + 1;  // context word after the read
 
   localparam logic [ArmW-1:0] ArmCount = 11'd1024;
@@ -61,7 +60,6 @@ package tqm_agc_pkg;
     logic [PowW-1:0]     plong;
     logic [ArmW-1:0]     armed;
     cplx_t               prev_on;
-    cplx_t               prev_mid;
     corr_t               corr;
   } agc_ctx_t;
 
@@ -70,7 +68,6 @@ package tqm_agc_pkg;
   // Band-edge correlation fields
   typedef struct packed {
     cplx_t prev_on;
-    cplx_t prev_mid;
     corr_t corr;
   } band_t;
 

@@ -23,7 +23,7 @@ package tqm_pkg;
   localparam int unsigned CoefW      = 24;  // stored equalizer coefficient
   localparam int unsigned PhaseAccW  = 24;  // DCO and coarse mixer phase
   localparam int unsigned TimNcoW    = 32;  // timing NCO, U8.24 samples
-  localparam int unsigned CorrW      = 24;  // band-edge correlation component
+  localparam int unsigned CorrW      = 32;  // band-edge correlation component
 
   localparam int unsigned BufDepth   = 32;  // samples per channel
   localparam int unsigned BufBanks   = 4;

@@ -394,143 +394,183 @@ module tqm_sup
   end
 
   // ---------------------------------------------------------------------------
-  // Band-edge check for the channel's next symbol, Vi >= |Vq|
+  // Band-edge check for the channel's next symbol, 256 |Vq| <= 106 Vi
   // ---------------------------------------------------------------------------
   localparam int unsigned FreqW = 32;
-  localparam int unsigned TurnW = 5;  // fine frequency in 1/32 turns
-  localparam int unsigned TurnLsb = FreqW - TurnW;
+  localparam int unsigned TurnW = 6;  // pi I1 in 1/64 turns, -16 to 16
+  localparam int unsigned TurnLsb = FreqW - TurnW + 1;
+  localparam int unsigned StepW = 5;  // |k|
+  localparam logic [StepW-1:0] QuarterStep = 5'd16;  // k of a quarter turn
   localparam int unsigned UnitW = 10;  // C and S, 256 for 1.0
-  localparam int unsigned UnitDigits = (UnitW + 1) / 2;
+  localparam int unsigned UnitDigits = UnitW / 2;
   localparam int unsigned TurnProdW = CorrW + UnitW;
+  localparam int unsigned CmpW = TurnProdW + 9;  // 256 Vq and its sum with 106 Vi
+  localparam int unsigned Products = 4;
+  localparam int unsigned SideTerms = 5;
+
+  // Products in the order Q.i C, Q.q S, Q.q C, -Q.i S
+  localparam int unsigned ViCos = 0;
+  localparam int unsigned ViSin = 1;
+  localparam int unsigned VqCos = 2;
+  localparam int unsigned VqSin = 3;
+
+  // Sides of the window, 106 Vi - 256 Vq and 106 Vi + 256 Vq
+  localparam int unsigned Upper = 0;
+  localparam int unsigned Lower = 1;
 
   typedef logic [UnitDigits-1:0][2:0] unit_digits_t;
   typedef logic [TurnProdW-1:0] turn_word_t;
+  typedef logic [CmpW-1:0] cmp_word_t;
 
-  // round(256 cos(2 pi step / 32)) over the first quadrant
-  function automatic logic signed [UnitW-1:0] quadrant_cos(input logic [3:0] step);
+  typedef struct packed {
+    turn_word_t sum;
+    turn_word_t carry;
+  } turn_cs_t;
+
+  typedef struct packed {
+    cmp_word_t sum;
+    cmp_word_t carry;
+  } cmp_cs_t;
+
+  // round(256 cos(2 pi step / 64)) over the first quadrant
+  function automatic logic [UnitW-1:0] unit_cos(input logic [StepW-1:0] step);
     case (step)
-      4'd0:    return 10'sd256;
-      4'd1:    return 10'sd251;
-      4'd2:    return 10'sd237;
-      4'd3:    return 10'sd213;
-      4'd4:    return 10'sd181;
-      4'd5:    return 10'sd142;
-      4'd6:    return 10'sd98;
-      4'd7:    return 10'sd50;
-      default: return 10'sd0;
+      5'd0:    return 10'd256;
+      5'd1:    return 10'd255;
+      5'd2:    return 10'd251;
+      5'd3:    return 10'd245;
+      5'd4:    return 10'd237;
+      5'd5:    return 10'd226;
+      5'd6:    return 10'd213;
+      5'd7:    return 10'd198;
+      5'd8:    return 10'd181;
+      5'd9:    return 10'd162;
+      5'd10:   return 10'd142;
+      5'd11:   return 10'd121;
+      5'd12:   return 10'd98;
+      5'd13:   return 10'd74;
+      5'd14:   return 10'd50;
+      5'd15:   return 10'd25;
+      default: return 10'd0;
     endcase
   endfunction
 
-  logic         [    TurnW-1:0] turn;
-  logic signed  [    UnitW-1:0] cos_first;
-  logic signed  [    UnitW-1:0] sin_first;
-  logic signed  [    UnitW-1:0] turn_cos;
-  logic signed  [    UnitW-1:0] turn_sin;
-  unit_digits_t                 cos_neg_digits;
-  unit_digits_t                 sin_neg_digits;
-  unit_digits_t                 sin_digits;
-  turn_word_t                   vi_sum;
-  turn_word_t                   vi_carry;
-  turn_word_t                   vq_sum;
-  turn_word_t                   vq_carry;
-  turn_word_t                   vi;
-  turn_word_t                   vq;
+  logic         [   TurnW-1:0] turn;
+  logic                        turn_neg;
+  logic         [   StepW-1:0] turn_step;
+  logic         [   UnitW-1:0] turn_cos;
+  logic         [   UnitW-1:0] turn_sin;
+  unit_digits_t [Products-1:0] unit_digits;
+  unit_digits_t [Products-1:0] unit_digits_q;
+  logic         [Products-1:0] unit_negate;
+  logic         [   CorrW-1:0] turn_x        [Products];
+  turn_cs_t                    turn_prod     [Products];
+  turn_cs_t                    turn_prod_q   [Products];
+  turn_cs_t                    vi_cs;
+  turn_cs_t                    vq_cs;
+  turn_cs_t                    vi_cs_q;
+  turn_cs_t                    vq_cs_q;
+  turn_word_t                  vi;
+  turn_word_t                  vq;
+  turn_word_t                  vi_q;
+  turn_word_t                  vq_q;
+  cmp_word_t                   vi_wide;
+  cmp_word_t                   vq_wide;
+  cmp_cs_t                     side_cs       [       2];
+  cmp_cs_t                     side_cs_q     [       2];
+  // Only the sign of each side is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  cmp_word_t                   side          [       2];
+  /* verilator lint_on UNUSEDSIGNAL */
+  corr_t                       corr_q;
+  logic                        band_q;
 
-  corr_t                        corr_q;
-  unit_digits_t                 cos_neg_digits_q;
-  unit_digits_t                 sin_neg_digits_q;
-  unit_digits_t                 sin_digits_q;
-  turn_word_t                   vi_sum_q;
-  turn_word_t                   vi_carry_q;
-  turn_word_t                   vq_sum_q;
-  turn_word_t                   vq_carry_q;
-  logic signed  [TurnProdW-1:0] vi_q;
-  logic signed  [TurnProdW-1:0] vq_q;
-  logic                         band_q;
+  // k = asr(I1 + 2^26, 27), and C and S of |k| with the sign of k on S
+  assign turn = TurnW'($signed(met.car_freq[FreqW-1:TurnLsb])) + TurnW'(met.car_freq[TurnLsb-1]);
+  assign turn_neg = turn[TurnW-1];
+  assign turn_step = turn_neg ? StepW'(-turn) : StepW'(turn);
+  assign turn_cos = unit_cos(turn_step);
+  assign turn_sin = unit_cos(QuarterStep - turn_step);
 
-  // I1 rounded to 1/32 turn, and its C and S from the first quadrant, turned
-  // on by a quarter for each quadrant
-  assign turn      = met.car_freq[FreqW-1:TurnLsb] + TurnW'(met.car_freq[TurnLsb-1]);
-  assign cos_first = quadrant_cos({1'b0, turn[2:0]});
-  assign sin_first = quadrant_cos(4'd8 - {1'b0, turn[2:0]});
-
-  always_comb begin
-    case (turn[4:3])
-      2'd0: begin
-        turn_cos = cos_first;
-        turn_sin = sin_first;
-      end
-      2'd1: begin
-        turn_cos = -sin_first;
-        turn_sin = cos_first;
-      end
-      2'd2: begin
-        turn_cos = -cos_first;
-        turn_sin = -sin_first;
-      end
-      default: begin
-        turn_cos = sin_first;
-        turn_sin = -cos_first;
-      end
-    endcase
-  end
+  assign unit_negate[ViCos] = 1'b0;
+  assign unit_negate[ViSin] = turn_neg;
+  assign unit_negate[VqCos] = 1'b0;
+  assign unit_negate[VqSin] = !turn_neg;
 
   tqm_booth #(
       .Width(UnitW)
-  ) u_cos_neg_digits (
+  ) u_cos_digits (
       .value (turn_cos),
-      .negate(1'b1),
-      .digits(cos_neg_digits)
-  );
-
-  tqm_booth #(
-      .Width(UnitW)
-  ) u_sin_neg_digits (
-      .value (turn_sin),
-      .negate(1'b1),
-      .digits(sin_neg_digits)
+      .negate(unit_negate[ViCos]),
+      .digits(unit_digits[ViCos])
   );
 
   tqm_booth #(
       .Width(UnitW)
   ) u_sin_digits (
       .value (turn_sin),
-      .negate(1'b0),
-      .digits(sin_digits)
+      .negate(unit_negate[ViSin]),
+      .digits(unit_digits[ViSin])
   );
 
-  // -Q turned back by I1, Vi = -(Q.i C + Q.q S) and Vq = Q.i S - Q.q C
-  tqm_dot_cs #(
-      .XW      (CorrW),
-      .Digits  (UnitDigits),
-      .Width   (TurnProdW),
-      .Products(2)
-  ) u_vi (
-      .x     ({corr_q.q, corr_q.i}),
-      .digits({sin_neg_digits_q, cos_neg_digits_q}),
-      .addend('0),
-      .sum   (vi_sum),
-      .carry (vi_carry)
+  tqm_booth #(
+      .Width(UnitW)
+  ) u_cos_q_digits (
+      .value (turn_cos),
+      .negate(unit_negate[VqCos]),
+      .digits(unit_digits[VqCos])
   );
 
-  tqm_dot_cs #(
-      .XW      (CorrW),
-      .Digits  (UnitDigits),
-      .Width   (TurnProdW),
-      .Products(2)
-  ) u_vq (
-      .x     ({corr_q.q, corr_q.i}),
-      .digits({cos_neg_digits_q, sin_digits_q}),
-      .addend('0),
-      .sum   (vq_sum),
-      .carry (vq_carry)
+  tqm_booth #(
+      .Width(UnitW)
+  ) u_sin_neg_digits (
+      .value (turn_sin),
+      .negate(unit_negate[VqSin]),
+      .digits(unit_digits[VqSin])
+  );
+
+  // Q turned back by pi I1, Vi = Q.i C + Q.q S and Vq = Q.q C - Q.i S
+  assign turn_x[ViCos] = corr_q.i;
+  assign turn_x[ViSin] = corr_q.q;
+  assign turn_x[VqCos] = corr_q.q;
+  assign turn_x[VqSin] = corr_q.i;
+
+  for (genvar p = 0; p < Products; p++) begin : g_turn
+    tqm_mul_cs #(
+        .XW    (CorrW),
+        .Digits(UnitDigits),
+        .Width (TurnProdW)
+    ) u_prod (
+        .x     (turn_x[p]),
+        .digits(unit_digits_q[p]),
+        .sum   (turn_prod[p].sum),
+        .carry (turn_prod[p].carry)
+    );
+  end
+
+  tqm_csa #(
+      .Width(TurnProdW),
+      .Terms(4)
+  ) u_vi_csa (
+      .terms({turn_prod_q[ViCos], turn_prod_q[ViSin]}),
+      .sum  (vi_cs.sum),
+      .carry(vi_cs.carry)
+  );
+
+  tqm_csa #(
+      .Width(TurnProdW),
+      .Terms(4)
+  ) u_vq_csa (
+      .terms({turn_prod_q[VqCos], turn_prod_q[VqSin]}),
+      .sum  (vq_cs.sum),
+      .carry(vq_cs.carry)
   );
 
   tqm_add_split #(
       .Width(TurnProdW)
   ) u_vi_add (
-      .a       (vi_sum_q),
-      .b       (vi_carry_q),
+      .a       (vi_cs_q.sum),
+      .b       (vi_cs_q.carry),
       .carry_in(1'b0),
       .sum     (vi)
   );
@@ -538,32 +578,69 @@ module tqm_sup
   tqm_add_split #(
       .Width(TurnProdW)
   ) u_vq_add (
-      .a       (vq_sum_q),
-      .b       (vq_carry_q),
+      .a       (vq_cs_q.sum),
+      .b       (vq_cs_q.carry),
       .carry_in(1'b0),
       .sum     (vq)
   );
 
+  // 106 Vi -+ 256 Vq, with 106 = 64 + 32 + 8 + 2; -256 Vq is ~(256 Vq) + 1,
+  // and its 1 enters as the carry of the sign.
+  assign vi_wide = CmpW'($signed(vi_q));
+  assign vq_wide = CmpW'($signed(vq_q)) << 8;
+
+  tqm_csa #(
+      .Width(CmpW),
+      .Terms(SideTerms)
+  ) u_upper_csa (
+      .terms({vi_wide << 6, vi_wide << 5, vi_wide << 3, vi_wide << 1, ~vq_wide}),
+      .sum  (side_cs[Upper].sum),
+      .carry(side_cs[Upper].carry)
+  );
+
+  tqm_csa #(
+      .Width(CmpW),
+      .Terms(SideTerms)
+  ) u_lower_csa (
+      .terms({vi_wide << 6, vi_wide << 5, vi_wide << 3, vi_wide << 1, vq_wide}),
+      .sum  (side_cs[Lower].sum),
+      .carry(side_cs[Lower].carry)
+  );
+
+  tqm_add_split #(
+      .Width(CmpW)
+  ) u_upper_add (
+      .a       (side_cs_q[Upper].sum),
+      .b       (side_cs_q[Upper].carry),
+      .carry_in(1'b1),
+      .sum     (side[Upper])
+  );
+
+  tqm_add_split #(
+      .Width(CmpW)
+  ) u_lower_add (
+      .a       (side_cs_q[Lower].sum),
+      .b       (side_cs_q[Lower].carry),
+      .carry_in(1'b0),
+      .sum     (side[Lower])
+  );
+
   always_ff @(posedge clk) begin
     if (met.valid) begin
-      corr_q           <= met.band_corr;
-      cos_neg_digits_q <= cos_neg_digits;
-      sin_neg_digits_q <= sin_neg_digits;
-      sin_digits_q     <= sin_digits;
+      corr_q        <= met.band_corr;
+      unit_digits_q <= unit_digits;
     end
-    if (live_q[TMet+1]) begin
-      vi_sum_q   <= vi_sum;
-      vi_carry_q <= vi_carry;
-      vq_sum_q   <= vq_sum;
-      vq_carry_q <= vq_carry;
-    end
+    if (live_q[TMet+1]) turn_prod_q <= turn_prod;
     if (live_q[TMet+2]) begin
-      vi_q <= signed'(vi);
-      vq_q <= signed'(vq);
+      vi_cs_q <= vi_cs;
+      vq_cs_q <= vq_cs;
     end
     if (live_q[TMet+3]) begin
-      band_q <= (vi_q >= vq_q) && (vi_q >= -vq_q);
+      vi_q <= vi;
+      vq_q <= vq;
     end
+    if (live_q[TMet+4]) side_cs_q <= side_cs;
+    if (live_q[TMet+5]) band_q <= !side[Upper][CmpW-1] && !side[Lower][CmpW-1];
   end
 
   // ---------------------------------------------------------------------------

@@ -6,7 +6,6 @@
 rtl/common/tqm_booth.sv
 rtl/common/tqm_csa.sv
 rtl/common/tqm_mul_cs.sv
-rtl/common/tqm_dot_cs.sv
 rtl/common/tqm_add_split.sv
 rtl/common/tqm_add_prefix.sv
 

@@ -13,7 +13,7 @@ rtl/if/tqm_csr_if.sv
 rtl/if/tqm_beat_if.sv
 rtl/common/tqm_booth.sv
 rtl/common/tqm_csa.sv
-rtl/common/tqm_dot_cs.sv
+rtl/common/tqm_mul_cs.sv
 rtl/common/tqm_add_split.sv
 rtl/sup/tqm_sup_pkg.sv
 rtl/sup/tqm_sup.sv
