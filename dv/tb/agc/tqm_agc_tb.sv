@@ -17,7 +17,7 @@ module tqm_agc_tb;
   localparam longint RqTable[5] = '{52429, 26214, 12483, 6394, 3084};
   localparam longint G0Table[5] = '{262144, 370688, 537344, 750592, 1080832};
   localparam longint GainTop = (longint'(1) << 24) - 1;
-  localparam longint CorrTop = (longint'(1) << 23) - 1;
+  localparam longint CorrTop = (longint'(1) << 31) - 1;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and interfaces
@@ -57,8 +57,6 @@ module tqm_agc_tb;
     longint armed;
     longint prev_on_i;
     longint prev_on_q;
-    longint prev_mid_i;
-    longint prev_mid_q;
     longint corr_i;
     longint corr_q;
   } ref_ctx_t;
@@ -89,7 +87,7 @@ module tqm_agc_tb;
   real                    phase    [Channels];
   real                    offset   [Channels];
   real                    level    [Channels];
-  real                    mid_gain [Channels];
+  real                    mid_skew [Channels];
   int                     sat_step [Channels];
   pair_t                  sat_pair [Channels];
   int                     burst    [Channels];
@@ -133,6 +131,18 @@ module tqm_agc_tb;
     else hits[name] = 1;
   endfunction
 
+  // c = m conj(o') - o conj(m), limited to 32 bits
+  function automatic void corr_limited(pair_t pair, longint prev_i, longint prev_q,
+                                       output longint r_i, output longint r_q);
+    longint on_i, on_q, mid_i, mid_q;
+    on_i  = pair.on.i;
+    on_q  = pair.on.q;
+    mid_i = pair.mid.i;
+    mid_q = pair.mid.q;
+    r_i   = sat(mid_i * prev_i + mid_q * prev_q - on_i * mid_i - on_q * mid_q, 32);
+    r_q   = sat(mid_q * prev_i - mid_i * prev_q - on_q * mid_i + on_i * mid_q, 32);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Reference of one slot
   // ---------------------------------------------------------------------------
@@ -140,12 +150,12 @@ module tqm_agc_tb;
     ref_ctx_t c;
     ref_ctx_t n;
     longint p, q, g, pa, pn, e, step, gain;
-    longint on_i, on_q, mid_i, mid_q, c_i, c_q, r_i, r_q;
+    longint on_i, on_q, mid_i, mid_q, c_i, c_q, r_i, r_q, d_i, d_q;
     longint y     [4];
     longint f     [4];
     bit     armed;
 
-    if (r.init) c = '{G0Table[r.code], 0, 0, 0, 0, 0, 0, 0, 0, 0};
+    if (r.init) c = '{G0Table[r.code], 0, 0, 0, 0, 0, 0, 0};
     else c = ctx[r.ch];
 
     // power detection and gate
@@ -165,33 +175,39 @@ module tqm_agc_tb;
     else n.plong = c.plong + asr(p - c.plong, 8);
     n.armed = (c.armed + 1 > 1024) ? 1024 : c.armed + 1;
 
-    // band-edge correlation, c = o conj(o') - m conj(m')
+    // band-edge correlation, c = m conj(o') - o conj(m)
     on_i = r.interp.on.i;
     on_q = r.interp.on.q;
     mid_i = r.interp.mid.i;
     mid_q = r.interp.mid.q;
-    c_i = on_i * c.prev_on_i + on_q * c.prev_on_q - mid_i * c.prev_mid_i - mid_q * c.prev_mid_q;
-    c_q = on_q * c.prev_on_i - on_i * c.prev_on_q - mid_q * c.prev_mid_i + mid_i * c.prev_mid_q;
-    r_i = sat(rnd(c_i, 8), 24);
-    r_q = sat(rnd(c_q, 8), 24);
+    c_i = mid_i * c.prev_on_i + mid_q * c.prev_on_q - on_i * mid_i - on_q * mid_q;
+    c_q = mid_q * c.prev_on_i - mid_i * c.prev_on_q - on_q * mid_i + on_i * mid_q;
+    r_i = sat(c_i, 32);
+    r_q = sat(c_q, 32);
+    d_i = r_i - c.corr_i;
+    d_q = r_q - c.corr_q;
     if (!r.gate.freeze) begin
-      if (rnd(c_i, 8) > CorrTop || rnd(c_q, 8) > CorrTop) count_hit("corr rounded above the top");
-      if (rnd(c_i, 8) < -CorrTop - 1 || rnd(c_q, 8) < -CorrTop - 1)
-        count_hit("corr rounded below the bottom");
+      if (c_i > CorrTop || c_q > CorrTop) count_hit("corr limited at the top");
+      if (c_i < -CorrTop - 1 || c_q < -CorrTop - 1) count_hit("corr limited at the bottom");
+      if ((d_i > 0 && d_i % 256 == 128) || (d_q > 0 && d_q % 256 == 128))
+        count_hit("corr step half-way above");
+      if ((d_i < 0 && d_i % 256 == -128) || (d_q < 0 && d_q % 256 == -128))
+        count_hit("corr step half-way below");
     end
-    if (r.gate.freeze && (r_i != c.corr_i || r_q != c.corr_q) &&
-        (on_i != c.prev_on_i || mid_q != c.prev_mid_q))
-      count_hit("corr held while the pair moves");
-    n.corr_i     = r.gate.freeze ? c.corr_i : c.corr_i + asr(r_i - c.corr_i, 8);
-    n.corr_q     = r.gate.freeze ? c.corr_q : c.corr_q + asr(r_q - c.corr_q, 8);
-    n.prev_on_i  = on_i;
-    n.prev_on_q  = on_q;
-    n.prev_mid_i = mid_i;
-    n.prev_mid_q = mid_q;
+    if (r.gate.freeze && (rnd(
+            d_i, 8
+        ) != 0 || rnd(
+            d_q, 8
+        ) != 0) && (on_i != c.prev_on_i || on_q != c.prev_on_q))
+      count_hit("corr held while prev_on moves");
+    n.corr_i    = r.gate.freeze ? c.corr_i : c.corr_i + rnd(d_i, 8);
+    n.corr_q    = r.gate.freeze ? c.corr_q : c.corr_q + rnd(d_q, 8);
+    n.prev_on_i = on_i;
+    n.prev_on_q = on_q;
 
     // scaling by the gain read from the context
-    g            = c.gain >>> 8;
-    f            = '{r.mf.mid.i, r.mf.mid.q, r.mf.on.i, r.mf.on.q};
+    g           = c.gain >>> 8;
+    f           = '{r.mf.mid.i, r.mf.mid.q, r.mf.on.i, r.mf.on.q};
     foreach (f[k]) y[k] = sat(rnd(g * f[k], 10), 16);
     r.scaled.mid.i = 16'(y[0]);
     r.scaled.mid.q = 16'(y[1]);
@@ -263,9 +279,9 @@ module tqm_agc_tb;
       agc_shift[ch] = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 5) : $urandom_range(6, 10);
       offset[ch] = ($urandom_range(0, 3) == 0) ? 0.0 : uniform(-0.25, 0.25);
       level[ch] = 200.0 + $urandom_range(0, 8000);
-      // A mid sample off the gain of the on-time one leaves a correlation
+      // A mid sample off the half-way phase of the tone leaves a correlation
       // that turns with the offset
-      mid_gain[ch] = ($urandom_range(0, 1) == 0) ? 1.0 : uniform(0.3, 1.6);
+      mid_skew[ch] = ($urandom_range(0, 3) == 0) ? 0.0 : uniform(-1.5, 1.5);
       sat_step[ch] = 0;
       count_hit("init");
     end
@@ -292,8 +308,8 @@ module tqm_agc_tb;
     phase[ch] = phase[ch] + 6.283185307 * offset[ch];
     r.interp.on.i = clip(amp * $cos(phase[ch]) + noise * uniform(-1.0, 1.0));
     r.interp.on.q = clip(amp * $sin(phase[ch]) + noise * uniform(-1.0, 1.0));
-    r.interp.mid.i = clip(mid_gain[ch] * amp * $cos(phase[ch] - 3.14159265 * offset[ch]));
-    r.interp.mid.q = clip(mid_gain[ch] * amp * $sin(phase[ch] - 3.14159265 * offset[ch]));
+    r.interp.mid.i = clip(amp * $cos(phase[ch] - 3.14159265 * offset[ch] + mid_skew[ch]));
+    r.interp.mid.q = clip(amp * $sin(phase[ch] - 3.14159265 * offset[ch] + mid_skew[ch]));
     if ($urandom_range(0, 999) == 0) begin
       r.interp.on.i  = 16'sh7FFF;
       r.interp.on.q  = 16'sh7FFF;
@@ -330,10 +346,10 @@ module tqm_agc_tb;
       count_hit("power on the threshold");
     end
 
-    // A large pair, then the same pair turned by a multiple of a quarter
-    // turn with its mid sample half a turn further, so that c lies on one
-    // axis at |o'|^2 + |m'|^2 and saturates. Both symbols come before
-    // impulse detection is armed, so that neither is frozen.
+    // A large pair, then m = o' j^t and o = o' j^(2t + 2), so that
+    // c = 2 j^t |o'|^2 lies on one axis beyond 2^31 and is limited. Both
+    // symbols come before impulse detection is armed, so that neither is
+    // frozen.
     if (sat_step[ch] == 1) begin
       r.interp.on.i  = large_side();
       r.interp.on.q  = large_side();
@@ -345,10 +361,31 @@ module tqm_agc_tb;
     end else if (sat_step[ch] == 2) begin
       int turns;
       turns        = $urandom_range(0, 3);
-      r.interp.on  = quarter(sat_pair[ch].on, turns);
-      r.interp.mid = quarter(sat_pair[ch].mid, turns + 2);
+      r.interp.mid = quarter(sat_pair[ch].on, turns);
+      r.interp.on  = quarter(sat_pair[ch].on, 2 * turns + 2);
       r.freeze_in  = 1'b0;
       sat_step[ch] = 0;
+    end
+
+    // Q set so that r - Q lies on a half-way point of the rounding, above or
+    // below 0, in one component or both
+    if (!r.init && issued % 113 == 7) begin
+      agc_ctx_t stored;
+      longint r_i, r_q, d_i, d_q;
+      corr_limited(r.interp, ctx[ch].prev_on_i, ctx[ch].prev_on_q, r_i, r_q);
+      d_i = 256 * longint'($urandom_range(0, 1 << ($urandom_range(0, 20)))) + 128;
+      d_q = 256 * longint'($urandom_range(0, 1 << ($urandom_range(0, 20)))) + 128;
+      if ($urandom_range(0, 1)) d_i = -d_i;
+      if ($urandom_range(0, 1)) d_q = -d_q;
+      if ($urandom_range(0, 2) == 0) d_q = $urandom_range(0, 255);
+      if (r_i - d_i > CorrTop || r_i - d_i < -CorrTop - 1) d_i = -d_i;
+      if (r_q - d_q > CorrTop || r_q - d_q < -CorrTop - 1) d_q = -d_q;
+      ctx[ch].corr_i = r_i - d_i;
+      ctx[ch].corr_q = r_q - d_q;
+      stored         = agc_ctx_t'(store[ch]);
+      stored.corr    = '{q: CorrW'(ctx[ch].corr_q), i: CorrW'(ctx[ch].corr_i)};
+      store[ch]      = stored;
+      count_hit("corr set for a half-way step");
     end
 
     reference(r);
@@ -374,12 +411,11 @@ module tqm_agc_tb;
              got.gain, got.pshort, got.plong, got.armed, r.next.gain, r.next.pshort, r.next.plong,
              r.next.armed);
     end
-    if (got.prev_on !== r.interp.on || got.prev_mid !== r.interp.mid ||
-        got.corr.i !== CorrW'(r.next.corr_i) || got.corr.q !== CorrW'(r.next.corr_q)) begin
+    if (got.prev_on !== r.interp.on || got.corr.i !== CorrW'(r.next.corr_i) ||
+        got.corr.q !== CorrW'(r.next.corr_q)) begin
       errors++;
-      $error("ch %0d: context pair %h %h corr %0d %0d, expected %h %h %0d %0d", r.ch, got.prev_on,
-             got.prev_mid, got.corr.i, got.corr.q, r.interp.on, r.interp.mid, r.next.corr_i,
-             r.next.corr_q);
+      $error("ch %0d: context prev_on %h corr %0d %0d, expected %h %0d %0d", r.ch, got.prev_on,
+             got.corr.i, got.corr.q, r.interp.on, r.next.corr_i, r.next.corr_q);
     end
   endtask
 
@@ -485,7 +521,7 @@ module tqm_agc_tb;
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
-  localparam int NumRequired = 13;
+  localparam int NumRequired = 16;
 
   string required[NumRequired] = '{
       "init",
@@ -495,9 +531,12 @@ module tqm_agc_tb;
       "loss",
       "reseed armed",
       "frozen",
-      "corr rounded above the top",
-      "corr rounded below the bottom",
-      "corr held while the pair moves",
+      "corr limited at the top",
+      "corr limited at the bottom",
+      "corr set for a half-way step",
+      "corr step half-way above",
+      "corr step half-way below",
+      "corr held while prev_on moves",
       "gain step beyond 2^24",
       "gain at minimum",
       "gain at maximum"

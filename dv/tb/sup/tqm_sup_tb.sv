@@ -156,8 +156,8 @@ module tqm_sup_tb;
   logic       [  NumCh-1:0] saved;
   logic       [  NumCh-1:0] restart;
 
-  longint                   turn_cos   [      32];
-  longint                   turn_sin   [      32];
+  longint                   turn_cos   [      33];
+  longint                   turn_sin   [      33];
 
   longint                   cyc;
   int                       errors;
@@ -311,31 +311,37 @@ module tqm_sup_tb;
     endcase
   endfunction
 
-  // I1 rounded to 1/32 turn
+  // k = pi I1 rounded to 1/64 turn, -16 to 16
   function automatic int turn_of(logic [31:0] car_freq);
-    return int'(((longint'($signed(car_freq)) + (longint'(1) << 26)) >>> 27) & 31);
+    return int'((longint'($signed(car_freq)) + (longint'(1) << 26)) >>> 27);
   endfunction
 
-  // -Q turned back by I1 lies within 45 degrees of the positive real axis
+  // Q turned back by pi I1
+  function automatic void band_turn(longint corr_i, longint corr_q, logic [31:0] car_freq,
+                                    output longint vi, output longint vq);
+    int k;
+    k  = turn_of(car_freq) + 16;
+    vi = corr_i * turn_cos[k] + corr_q * turn_sin[k];
+    vq = corr_q * turn_cos[k] - corr_i * turn_sin[k];
+  endfunction
+
+  // The turned Q lies within 22.5 degrees of the positive real axis
   function automatic bit band_check(longint corr_i, longint corr_q, logic [31:0] car_freq);
     longint vi, vq;
-    int k;
-    k  = turn_of(car_freq);
-    vi = -(corr_i * turn_cos[k] + corr_q * turn_sin[k]);
-    vq = corr_i * turn_sin[k] - corr_q * turn_cos[k];
-    return vi >= ((vq < 0) ? -vq : vq);
+    band_turn(corr_i, corr_q, car_freq, vi, vq);
+    return 256 * ((vq < 0) ? -vq : vq) <= 106 * vi;
   endfunction
 
   function automatic longint corr_full();
-    return longint'($signed(24'($urandom)));
+    return longint'($signed($urandom));
   endfunction
 
   // Fine frequencies as a channel shows them (|f| below 1/8), anywhere, on
-  // both sides of a rounding boundary of the turn and near half a turn
+  // both sides of a rounding boundary of k and near half a turn
   function automatic logic [31:0] freq_draw();
     int unsigned roll = $urandom_range(0, 99);
-    if (roll < 55) return 32'($signed($urandom_range(0, 1 << 30)) - (1 << 29));
-    if (roll < 75) return $urandom;
+    if (roll < 45) return 32'($signed($urandom_range(0, 1 << 30)) - (1 << 29));
+    if (roll < 65) return $urandom;
     if (roll < 88)
       return 32'($urandom_range(0, 31) << 27) - 32'(1 << 26) - 32'($urandom_range(0, 1));
     if (roll < 94) return 32'h7FFF_FFFF - 32'($urandom_range(0, 1) * $urandom_range(0, 1 << 26));
@@ -343,52 +349,76 @@ module tqm_sup_tb;
   endfunction
 
   // Correlations anywhere in range, small, at the ends of the range, zero,
-  // and with -Q turned back exactly onto one of the two 45-degree lines
+  // on the imaginary axis once turned, and exactly on or next to one of the
+  // two 22.5-degree lines, where 256 |Vq| = 106 Vi
   function automatic void corr_draw(ref rec_t r);
     int     k;
     int     roll;
     longint t;
-    k    = turn_of(r.car_freq);
-    roll = $urandom_range(0, 99);
-    if (roll < 40) begin
+    longint unit_c;
+    longint unit_s;
+    k      = turn_of(r.car_freq) + 16;
+    unit_c = turn_cos[k];
+    unit_s = turn_sin[k];
+    roll   = $urandom_range(0, 99);
+    t      = longint'($urandom_range(0, 46000)) - 23000;
+    if (roll < 30) begin
       r.corr_i = corr_full();
       r.corr_q = corr_full();
-    end else if (roll < 60) begin
+    end else if (roll < 45) begin
       r.corr_i = longint'($urandom_range(0, 2046)) - 1023;
       r.corr_q = longint'($urandom_range(0, 2046)) - 1023;
-    end else if (roll < 68) begin
-      r.corr_i = $urandom_range(0, 1) ? -(longint'(1) << 23) : (longint'(1) << 23) - 1;
-      r.corr_q = $urandom_range(0, 1) ? -(longint'(1) << 23) : (longint'(1) << 23) - 1;
-    end else if (roll < 72) begin
+    end else if (roll < 52) begin
+      r.corr_i = $urandom_range(0, 1) ? -(longint'(1) << 31) : (longint'(1) << 31) - 1;
+      r.corr_q = $urandom_range(0, 1) ? -(longint'(1) << 31) : (longint'(1) << 31) - 1;
+    end else if (roll < 56) begin
       r.corr_i = 0;
       r.corr_q = 0;
+    end else if (roll < 62) begin
+      r.corr_i = -unit_s * t;
+      r.corr_q = unit_c * t;
+    end else if (roll < 74) begin
+      r.corr_i = (256 * unit_c - 106 * unit_s) * t;
+      r.corr_q = (106 * unit_c + 256 * unit_s) * t;
+    end else if (roll < 86) begin
+      r.corr_i = (256 * unit_c + 106 * unit_s) * t;
+      r.corr_q = (256 * unit_s - 106 * unit_c) * t;
     end else begin
-      t = longint'($urandom_range(0, 46340)) - 23170;
-      if (roll < 86) begin
-        r.corr_i = (turn_sin[k] - turn_cos[k]) * t;
-        r.corr_q = -(turn_cos[k] + turn_sin[k]) * t;
+      if (roll < 93) begin
+        r.corr_i = (256 * unit_c - 106 * unit_s) * t;
+        r.corr_q = (106 * unit_c + 256 * unit_s) * t;
       end else begin
-        r.corr_i = (turn_cos[k] + turn_sin[k]) * t;
-        r.corr_q = (turn_sin[k] - turn_cos[k]) * t;
+        r.corr_i = (256 * unit_c + 106 * unit_s) * t;
+        r.corr_q = (256 * unit_s - 106 * unit_c) * t;
       end
+      r.corr_i += longint'($urandom_range(0, 2)) - 1;
+      r.corr_q += longint'($urandom_range(0, 2)) - 1;
     end
   endfunction
 
   function automatic void band_count(rec_t r);
-    longint vi, vq, below;
+    longint vi, vq, below, margin;
     int k;
-    k     = turn_of(r.car_freq);
-    vi    = -(r.corr_i * turn_cos[k] + r.corr_q * turn_sin[k]);
-    vq    = r.corr_i * turn_sin[k] - r.corr_q * turn_cos[k];
-    below = (longint'($signed(r.car_freq)) + (longint'(1) << 26)) & ((longint'(1) << 27) - 1);
-    count_hit($sformatf("band turn in quadrant %0d", k / 8));
-    if (below == 0) count_hit("band turn rounded up at a boundary");
-    if (below == (longint'(1) << 27) - 1) count_hit("band turn rounded down at a boundary");
-    if ($signed(r.car_freq) >= 32'sh7C00_0000) count_hit("band turn near +1/2");
-    if ($signed(r.car_freq) < -32'sh7C00_0000) count_hit("band turn near -1/2");
+    k = turn_of(r.car_freq);
+    band_turn(r.corr_i, r.corr_q, r.car_freq, vi, vq);
+    margin = 106 * vi - 256 * ((vq < 0) ? -vq : vq);
+    below  = (longint'($signed(r.car_freq)) + (longint'(1) << 26)) & ((longint'(1) << 27) - 1);
+    count_hit($sformatf("band with k = %0d", k));
+    if (below == 0) count_hit($sformatf("band with I1 on boundary %0d", k));
+    if (below == (longint'(1) << 27) - 1)
+      count_hit($sformatf("band with I1 one below boundary %0d", k + 1));
+    if (r.car_freq == 32'h7FFF_FFFF) count_hit("band with I1 at the top");
+    if (r.car_freq == 32'h8000_0000) count_hit("band with I1 at the bottom");
     if (r.corr_i == 0 && r.corr_q == 0) count_hit("band of a zero correlation");
-    else if (vi == vq && vi > 0) count_hit("band with Vi = Vq");
-    else if (vi == -vq && vi > 0) count_hit("band with Vi = -Vq");
+    else if (vi < 0) count_hit("band with Vi < 0");
+    else if (vi == 0) count_hit("band with Vi = 0");
+    else if (margin == 0 && vq > 0) count_hit("band with 256 Vq = 106 Vi");
+    else if (margin == 0 && vq < 0) count_hit("band with -256 Vq = 106 Vi");
+    else if (margin > 0 && margin <= 1 << 17) count_hit("band just inside the window");
+    else if (margin < 0 && margin >= -(1 << 17)) count_hit("band just outside the window");
+    if ((r.corr_i == -(longint'(1) << 31) || r.corr_i == (longint'(1) << 31) - 1) &&
+        (r.corr_q == -(longint'(1) << 31) || r.corr_q == (longint'(1) << 31) - 1))
+      count_hit("band of a correlation at full scale");
   endfunction
 
   function automatic void band_draw(ref rec_t r, input bit want);
@@ -794,9 +824,7 @@ module tqm_sup_tb;
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
-  localparam int NumRequired = 47;
-
-  string required[NumRequired] = '{
+  string required[$] = '{
       "SUP_OFF to SUP_ACQUIRE",
       "SUP_ACQUIRE to SUP_TRACK",
       "SUP_ACQUIRE to SUP_COLD",
@@ -833,24 +861,29 @@ module tqm_sup_tb;
       "failed window in TRACK at other",
       "failed window in WARM",
       "TRACK timeout after the fine step",
-      "band turn in quadrant 0",
-      "band turn in quadrant 1",
-      "band turn in quadrant 2",
-      "band turn in quadrant 3",
-      "band turn rounded up at a boundary",
-      "band turn rounded down at a boundary",
-      "band turn near +1/2",
-      "band turn near -1/2",
-      "band with Vi = Vq",
-      "band with Vi = -Vq",
-      "band of a zero correlation"
+      "band with 256 Vq = 106 Vi",
+      "band with -256 Vq = 106 Vi",
+      "band just inside the window",
+      "band just outside the window",
+      "band with Vi < 0",
+      "band with Vi = 0",
+      "band of a zero correlation",
+      "band of a correlation at full scale",
+      "band with I1 at the top",
+      "band with I1 at the bottom"
   };
 
   initial begin
-    // C and S of each turn, round(256 cos(2 pi k / 32)) and the sine
-    for (int k = 0; k < 32; k++) begin
-      turn_cos[k] = longint'($floor(256.0 * $cos(6.283185307179586 * k / 32.0) + 0.5));
-      turn_sin[k] = longint'($floor(256.0 * $sin(6.283185307179586 * k / 32.0) + 0.5));
+    // C and S of each k, round(256 cos(2 pi k / 64)) and the sine, with
+    // every k and both sides of every rounding boundary of k required
+    for (int k = -16; k <= 16; k++) begin
+      turn_cos[k+16] = longint'($floor(256.0 * $cos(6.283185307179586 * k / 64.0) + 0.5));
+      turn_sin[k+16] = longint'($floor(256.0 * $sin(6.283185307179586 * k / 64.0) + 0.5));
+      required.push_back($sformatf("band with k = %0d", k));
+      if (k > -16) begin
+        required.push_back($sformatf("band with I1 on boundary %0d", k));
+        required.push_back($sformatf("band with I1 one below boundary %0d", k));
+      end
     end
     rst_n   = 1'b0;
     issued  = 0;
