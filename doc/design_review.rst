@@ -140,10 +140,10 @@ rules are in the Datapath Specification and the test plan.
        symbol, so the constellation stands still and the channel reports
        LOCKED with wrong data.
      - serious
-     - Before LOCKED the symbol-rate correlation of the signal ahead of the
-       matched filter, turned back by the fine loop frequency, must lie
-       within 45 degrees of its place at a true lock, so a lock whose
-       spectrum lies about Rs/4 from the loop frequency is rejected.
+     - Before LOCKED the half-symbol correlation of the band edges ahead of
+       the matched filter, turned back by pi times the fine loop frequency,
+       must lie within 22.5 degrees of its place at a true lock, so a lock
+       whose spectrum lies about Rs/4 from the loop frequency is rejected.
      - Top-level tests band_edge_ci (16-QAM at ±14% and ±15% with the sweep
        at 0 and the offload off) and band_pass_ci (true locks of the same
        case).

@@ -30,13 +30,12 @@ Field         Format                Meaning                                     
 ``plong``     unsigned 32           long power average Pl                        0
 ``armed``     unsigned 11           symbols since init, saturating at 1,024      0
 ``prev_on``   complex, signed 16    z_on of the previous symbol, o'              0
-``prev_mid``  complex, signed 16    z_mid of the previous symbol, m'             0
-``corr``      complex, signed 24    band-edge correlation average Q              0
+``corr``      complex, signed 32    band-edge correlation average Q              0
 ============  ====================  ===========================================  ==============
 
 The packed struct ``agc_ctx_t`` of ``tqm_agc_pkg`` holds the fields in the
-order ``gain``, ``pshort``, ``plong``, ``armed``, ``prev_on``, ``prev_mid``,
-``corr`` from the most significant bit down, 211 bits in all (``AgcCtxW``).
+order ``gain``, ``pshort``, ``plong``, ``armed``, ``prev_on``, ``corr`` from
+the most significant bit down, 195 bits in all (``AgcCtxW``).
 A complex field holds its q component above its i component (``cplx_t``,
 ``corr_t``).
 
@@ -103,21 +102,30 @@ Band-Edge Correlation
 ~~~~~~~~~~~~~~~~~~~~~
 
 The unit correlates the pair (m, o) = (z_mid, z_on) received at ``TInterp``
-with the pair (m', o') of the channel's previous symbol, read from
-``prev_mid`` and ``prev_on``, and averages the result in ``corr`` (Q):
+with the on-time sample o' of the channel's previous symbol, read from
+``prev_on``, and averages the result in ``corr`` (Q). z_mid lies half a
+symbol after o' and half a symbol before o, so both products of c have a lag
+of T/2:
 
-* c = o conj(o') - m conj(m') (exact, at most 2^32 in magnitude)
-* c.i = o.i o'.i + o.q o'.q - m.i m'.i - m.q m'.q
-* c.q = o.q o'.i - o.i o'.q - m.q m'.i + m.i m'.q
-* r = sat(rnd(c, 8), 24), each component
-* Q' = Q + asr(r - Q, 8) when freeze is low
+* c = m conj(o') - o conj(m) (exact, 33 bits)
+* c.i = m.i o'.i + m.q o'.q - o.i m.i - o.q m.q
+* c.q = m.q o'.i - m.i o'.q - o.q m.i + o.i m.q
+* r = sat(c, 32), each component
+* Q' = Q + rnd(r - Q, 8) when freeze is low, with r - Q exact in 33 bits
 * Q' = Q when freeze is high
 
-Q' lies between Q and r, so it stays within 24 bits without a further limit.
-The pair is stored on every symbol, frozen or not (``prev_on``' = o and
-``prev_mid``' = m), so that the symbol after a freeze correlates with its
-true predecessor. The unit reports Q' at ``TMet`` as ``met.band_corr``, and
-the sequencer makes the Band-Edge Check of the Recovery chapter.
+Q' lies between Q and r, so it stays within 32 bits without a further limit.
+The average must round half up. An arithmetic shift in its place would pull
+each component of Q by 127.5 LSB towards minus infinity, a fixed vector that
+does not turn with the offset and that would decide the check at low input
+levels. For the same reason c is not rounded ahead of the average, so that
+its mean is still resolved at the lowest input level that the gain control
+accepts.
+
+The on-time sample is stored on every symbol, frozen or not (``prev_on``' =
+o), so that the symbol after a freeze correlates with its true predecessor.
+The unit reports Q' at ``TMet`` as ``met.band_corr``, and the sequencer makes
+the Band-Edge Check of the Recovery chapter.
 
 Scaling
 ~~~~~~~
@@ -227,14 +235,15 @@ Cycle   Step
 ======  ================================================================
 13      context data, reset values on ``init``
 14      impulse threshold min(Pl 2^imp, 2^32 - 1)
-17      Booth digits of o' and m', signed for each component of c
-19      both interpolants squared, pair held for the correlation
+17      Booth digits of o', signed for each component of c
+19      both interpolants squared, Booth digits of m, pair held for the
+        correlation
 20      p and mag2(z_mid), the eight products of c in carry-save form
 21      p - Ps and p - Pl, q against the threshold, products of each
         component of c compressed
-22      Ps' and the updated Pl, r
+22      Ps' and the updated Pl, c summed and limited to r
 23      impulse, loss and freeze, r - Q
-24      gate out, Pl', Q' and the count
+24      gate out, Pl', Q' with its rounding and the count
 26      matched-filter pair multiplied by g, power report, Q' held for
         ``met``
 29      scaled pair out, pn
@@ -242,6 +251,6 @@ Cycle   Step
 31      e
 32      g e
 33      rnd(g e, a + 3)
-34      G', context write with the pair of the symbol
+34      G', context write with z_on of the symbol
 48      ``met.power``, ``met.band_corr``
 ======  ================================================================

@@ -913,42 +913,59 @@ a true lock and I1 +- 1/4 at a quarter-turn lock.
 
 The symbol-rate cyclic component of the signal lies only where its two band
 edges overlap, in a band of width alpha Rs centred on the carrier. Its
-correlation at a lag of one symbol therefore turns by the spectral offset of
-the signal in every symbol. The gain control measures it as the average Q of
-c = o conj(o') - m conj(m') over the interpolator pairs, as its Band-Edge
-Correlation section defines (``met.band_corr``). At zero offset and with the
-timing on the symbol instants the mid-sample product dominates, so Q lies on
-the negative real axis. A timing phase theta scales Q by cos(theta), and the
-timing loop holds theta near 0.
+correlation at a lag of tau turns by 2 pi fa tau / T, where fa is the
+spectral offset of the signal in cycles per symbol. An estimate from samples
+at T/2 is scaled by the cosine of the timing phase at the centre of each lag
+product.
 
-From the metrics of the symbol the sequencer rounds I1 to 1/32 of a turn,
+The check rests on the delay of the matched filter. Every bank has 24
+symmetric taps at T/2 and delays the signal by 11.5 half-symbols, so once the
+timing loop has locked on the matched-filter output, the interpolator samples
+z_on and z_mid sit a quarter symbol either side of the pulse peaks. A product
+of even lag, centred on a sample, vanishes there. A product of lag T/2,
+centred between two samples, is at full strength, with a sign fixed by that
+geometry. With a delay of a whole number of symbols the lag-T/2 products
+would vanish instead.
 
-  k = asr(I1 + 2^26, 27) mod 32   (0 to 31)
+The gain control therefore measures the lag-T/2 correlation as the average Q
+of c = m conj(o') - o conj(m), as its Band-Edge Correlation section defines
+(``met.band_corr``). The product m conj(o') is centred on a pulse peak and
+o conj(m) midway between two, so their difference adds both in phase. The
+angle of Q is pi fa, which is pi I1 at a true lock and lies a quarter of pi
+(45 degrees) away at a quarter-turn lock.
 
-with I1 in two's complement at 2^-32 cycles per symbol, and takes
-C = round(256 cos(2 pi k / 32)) and S = round(256 sin(2 pi k / 32)). It then
-forms, exactly,
+From the metrics of the symbol the sequencer rounds pi I1 to 1/64 of a turn,
 
-  Vi = -(Q.i C + Q.q S),   Vq = Q.i S - Q.q C
+  k = asr(I1 + 2^26, 27)   (-16 to 16)
 
-  ``band`` = (Vi >= \|Vq\|)
+with I1 in two's complement at 2^-32 cycles per symbol and the sum formed
+exactly in 33 bits. It takes C = round(256 cos(2 pi k / 64)) and
+S = round(256 sin(2 pi k / 64)), and turns Q back by k/64 of a turn, exactly
+in 42 bits:
 
-so ``band`` is set when -Q turned back by I1 lies within 45 degrees of the
-positive real axis, and Q = 0 sets it. The following table gives C and S
-over the first quadrant. Each further quadrant turns them by a quarter, so
-k + 8 gives (-S, C).
+  Vi = Q.i C + Q.q S,   Vq = Q.q C - Q.i S
+
+  ``band`` = (256 \|Vq\| <= 106 Vi)
+
+``band`` is set when Q turned back lies within 22.5 degrees of the positive
+real axis (106/256 is tan 22.5 degrees to 0.04%). Q = 0 sets it, and any
+other Q with Vi <= 0 clears it. The following table gives C and S for k from
+0 to 16. For negative k, C(k) = C(-k) and S(k) = -S(-k).
 
 =====  ====  ====  =====  ====  ====  =====  ====  ====
 k      C     S     k      C     S     k      C     S
 =====  ====  ====  =====  ====  ====  =====  ====  ====
-0      256   0     3      213   142   6      98    237
-1      251   50    4      181   181   7      50    251
-2      237   98    5      142   213   8      0     256
+0      256   0     6      213   142   12     98    237
+1      255   25    7      198   162   13     74    245
+2      251   50    8      181   181   14     50    251
+3      245   74    9      162   198   15     25    255
+4      237   98    10     142   213   16     0     256
+5      226   121   11     121   226
 =====  ====  ====  =====  ====  ====  =====  ====  ====
 
-A true lock leaves -Q turned back by I1 near the positive real axis, and a
-quarter-turn lock leaves it a quarter turn away, 45 degrees outside the
-window. The rounding of k moves the window by at most 1/64 of a turn.
+A true lock leaves Q turned back near the positive real axis, and a
+quarter-turn lock leaves it 45 degrees away, 22.5 degrees outside the window.
+The rounding of k moves the window by at most 1/128 of a turn.
 
 An echo scales the correlation but hardly turns it, so an echo channel at a
 true lock passes. A check on the power imbalance of the two band edges
@@ -961,19 +978,9 @@ less the part expected from the fine frequency, read 0.34 to 0.45 on the
 quarter-turn locks of the table below and 0.23 to 0.40 on echo channels at
 zero offset, so no limit on it separates the two.
 
-A floating-point study at 24 dB covered echoes (none, 0.6 T at -13 dB with
-four phases, 0.5 T at -6, -8 and -10 dB with phases of +-90 degrees, 1.5 T
-and 2.5 T at -10 dB), roll-offs of 0.12, 0.18 and 0.25 and offsets of 0,
-+0.15 and -0.10 cycles per symbol. The angle of Q gave the offset within
-0.005 cycles per symbol in every case but one, in which (roll-off 0.12,
-+0.15 and the -8 dB half-symbol echo) the timing settled a quarter symbol
-off and the correlation vanished. The 99th percentile of the deviation of
-the running average was 0.01 to 0.03 cycles per symbol, against the quarter
-cycle between a true and a quarter-turn lock.
-
 The sequencer keeps ``band`` in its context (0 on init), and the decision of
 the channel's next symbol uses it. The rotation does not fit between the
-metrics at TMet and the decision, and Q moves by at most 1/256 of its range
+metrics at TMet and the decision, and Q moves by 1/256 of its distance to r
 per symbol, so the delay of one symbol costs nothing. TRACK and WARM go to
 LOCKED only with ``band`` set. When the full lock condition of either state
 holds with ``band`` clear, the next state is COLD.
@@ -1040,6 +1047,6 @@ The sequencer rules need the following additions outside these blocks: a
 ``reseed`` bit of ``mode_t`` for the gain control, a ``fine`` bit of
 ``mode_t`` for the equalizer step, the ``band_corr`` field of the metric
 interface, and the context fields ``div``, ``frozen`` and ``band`` of the
-sequencer, ``prev_on``, ``prev_mid`` and ``corr`` of the gain control, and
+sequencer, ``prev_on`` and ``corr`` of the gain control, and
 ``slope``, ``slope_avg1`` and ``slope_avg2`` of the carrier loop. The
 sequencer field ``below`` is no longer used.

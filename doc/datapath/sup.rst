@@ -289,9 +289,11 @@ Cycle   Step
 41      context data, reset values on ``init``
 45      slicer result captured
 48      metrics captured, k of the band-edge check, C and S recoded
-49      threshold comparisons, Vi and Vq in carry-save form
-50      next state and counts, Vi and Vq summed
-51      Vi against Vq and -Vq, ``band`` for the context write
-52      output beat
+49      threshold comparisons, the four products of Vi and Vq in carry-save
+        form
+50      next state and counts, products of Vi and of Vq compressed
+51      Vi and Vq summed
+52      output beat, 106 Vi - 256 Vq and 106 Vi + 256 Vq in carry-save form
+53      signs of both sides, ``band`` for the context write
 54      mode flops, status, events and context write
 ======  ================================================================

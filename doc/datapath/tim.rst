@@ -111,6 +111,10 @@ The sum is exact (36 bits signed is enough for any register values). The
 unit passes the pair (f_mid, f_on) to the AGC at ``TMf``, and writes back the
 line [z_on, z_mid, L[0], ..., L[20]] at ``TLineWr``.
 
+Because the taps of every bank are symmetric, the group delay of every bank
+is 11.5 half-symbols, whatever values its registers hold. The Band-Edge Check
+of the Recovery chapter rests on this delay.
+
 The reset values of the four banks are root-raised-cosine taps sampled at
 T/2, at the times (k - 11.5) / 2 symbols, with the roll-off factors of the
 table below. Each bank is scaled so that the absolute values of its 24
