@@ -584,3 +584,82 @@ cases below are its findings, with the state of each fix in this revision.
        of 56.
      - make formal, full_rate16 through reconfig and backpressure, every CI
        test scoreboarded on every beat.
+
+Review of the Band-Edge Correlation
+===================================
+
+The band-edge check was changed after echo channels at a true lock were sent
+to COLD by it. Its specification was reviewed in the same way, by a reviewer
+who had only the requirements and the revised chapters, and the first runs of
+the floating-point receiver added one case. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 20
+     - The power imbalance of the two band edges reads an echo tilt as carrier
+       offset. 16-QAM at 1 MBd and 4 Msps, 24 dB, a 600 ns echo at -13 dB and
+       +90 degrees, zero offset: the relative imbalance is 0.25 at the first
+       lock decision, and the true lock goes to COLD. Under a half-symbol echo
+       of -8 dB the channels never reach LOCKED. The quarter-turn alias shows
+       the same imbalance, so no limit on it separates the two.
+     - serious
+     - The check takes the angle of the symbol-rate cyclic correlation of the
+       band edges, which an echo scales but does not turn, against the fine
+       frequency.
+     - refl_lock1_ci, refl_lock_ci, short_echo_ci, band_edge_ci,
+       band_pass_ci.
+   * - 21
+     - The first form correlated the interpolator pair at a lag of one symbol.
+       The matched filter delays by 11.5 half-symbols, so with the timing
+       locked the pair lies a quarter symbol either side of the pulse peak,
+       where every product of even lag averages to zero. In the
+       floating-point receiver the normalized mean of mag2(z_on) -
+       mag2(z_mid) was -0.029 to +0.025 at the lock decisions, and the angle
+       of the correlation was noise.
+     - serious
+     - The correlation is taken at a lag of half a symbol, whose products are
+       centred on the pulse peaks. Its angle is pi times the offset, and the
+       window is 22.5 degrees. The Recovery chapter and the timing chapter
+       state the filter delay that the check rests on.
+     - agc and sup unit testbenches, the band-edge tests above.
+   * - 22
+     - The first form averaged with asr after rounding c by 8 bits. The
+       average then sat about 128 LSB below the mean in each component, a
+       fixed vector that does not turn with the offset. On a bit-exact model
+       of that form every quarter-turn alias from -13% to -18% passed at
+       -33 dBFS, and on the model of the design true locks failed below about
+       -22 dBFS (level_step_pm_ci channels 1 and 5 never locked).
+     - serious
+     - c is averaged at full scale into 32 bits with a rounded step, so the
+       bias is below half an LSB and the mean stays resolved at the lowest
+       input level that the gain control accepts.
+     - band_low_ci (aliases and true locks at -33 and -40 dBFS), agc unit
+       testbench (rounding at its half-way points).
+   * - 23
+     - The check has no condition on the size of the correlation. Where it
+       vanishes (the timing a quarter symbol off, or roll-off 0.12 at an
+       offset beyond the roll-off, where the matched filter passes no
+       symbol-rate component) the test passes or fails by noise, about one
+       time in four, for a true lock and an alias alike.
+     - moderate
+     - Not built. A floor on the size would turn a true lock whose
+       correlation vanishes into a TRACK timeout, and no such lock was found
+       among the cases run. Listed in the README's Known Issues.
+     - None.
+   * - 24
+     - A single average over 256 symbols decides. 16-QAM at roll-off 0.15,
+       16 dB Es/N0, 1 MBd at 20 Msps with the noise of the full input band:
+       the angle has a standard deviation of 16.7 degrees, and a true lock is
+       rejected in 1.2% of its attempts (2.3% at the worst rounding of k),
+       each costing one more attempt.
+     - minor
+     - Not built. A longer average lags the offload of the fine frequency by
+       more than the window allows. Listed in the README's Known Issues.
+     - None.
