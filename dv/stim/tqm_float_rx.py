@@ -82,6 +82,7 @@ ARM_SYMBOLS    = 1024       # AGC settling before impulse detection is armed
 HANGOVER       = 48
 FREEZE_MAX     = 1024
 BAND_AVERAGE   = 256
+BAND_WINDOW    = np.radians(22.5)   # half the distance to the quarter-turn alias
 JUMP_SPAN      = 6          # symbols in the error energy window
 JUMP_ARM       = 1024
 JUMP_AVERAGE   = 256
@@ -133,6 +134,8 @@ CARRIER = {
     "lock_level": FD_LOCK_LEVEL,
     "gate": FLL_GATE,
     "coherence": FD_COHERENCE,
+    "offload": True,
+    "sweep": True,
     # points kept by the gap detector, mag2 in grid units from low to high
     "band": {16: (14.0, 1e9), 32: (30.0, 1e9), 64: (66.0, 1e9), 128: (126.0, 1e9),
              256: (282.0, 1e9)},
@@ -369,6 +372,8 @@ class Sweep:
         self.good = False
 
     def offset(self, position=None):
+        if not CARRIER["sweep"]:
+            return 0.0
         p = self.position if position is None else position
         return SWEEP_STEP * ((p + 1) // 2 if p % 2 else -(p // 2))
 
@@ -395,7 +400,7 @@ class Sweep:
             self.advance()
 
     def expired(self):
-        return self.count >= 2 * DWELL
+        return CARRIER["sweep"] and self.count >= 2 * DWELL
 
 
 class JumpDetector:
@@ -541,7 +546,8 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=
     power_short = power_long = 0.0
     armed = 0
     hangover = frozen = 0
-    band_high = band_low = 0.0
+    band_corr = 0j
+    previous_raw_on = 0j
     window_signal = window_error = 0.0
     saved = None
     mer_db = 0.0
@@ -595,8 +601,9 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=
                 power_long = power_short
             if not freeze:
                 power_long += (power - power_long) / POWER_LONG
-                band_high += (abs(raw[1] + 1j * raw[0]) ** 2 - band_high) / BAND_AVERAGE
-                band_low += (abs(raw[1] - 1j * raw[0]) ** 2 - band_low) / BAND_AVERAGE
+                product = raw[0] * np.conj(previous_raw_on) - raw[1] * np.conj(raw[0])
+                band_corr += (product - band_corr) / BAND_AVERAGE
+            previous_raw_on = raw[1]
             frozen = frozen + 1 if freeze else 0
             armed += 1
         else:
@@ -669,7 +676,7 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=
                 coarse += rate
                 theta += phase_integral
             else:
-                delta = phase_integral / 2.0 ** offload_shift
+                delta = phase_integral / 2.0 ** offload_shift if CARRIER["offload"] else 0.0
                 phase_integral -= delta
                 coarse += delta / (2.0 * np.pi)
                 # The detector frequency is too noisy at 128 and 256 to hand
@@ -740,11 +747,20 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=
             if mer_new:
                 mer_db = 10.0 * np.log10(window_signal / max(window_error, 1e-30))
                 window_signal = window_error = 0.0
-            band_ok = 4.0 * abs(band_high - band_low) <= band_high + band_low
+            # lag-T/2 correlation ahead of the matched filter turned back by pi I1
+            band_turn = band_corr * np.exp(-0.5j * phase_integral)
+            band_ok = band_corr == 0 or abs(np.angle(band_turn)) <= BAND_WINDOW
             locked_now = mer_new and mer_db >= lock_mer
             event = "impulse" if impulse_start else None
             timer += 1
             previous = state
+            deciding = locked_now and (state == "TRACK" or
+                                       (state == "WARM" and timer >= WARM_FD + MER_WINDOW))
+            if log is not None and deciding:
+                fine = phase_integral / (2.0 * np.pi)
+                log.setdefault("decisions", []).append(
+                    (symbol, state, round(float(mer_db), 2), float(np.angle(band_corr) / np.pi), fine,
+                     abs(band_corr) / max(power_long, 1e-30), bool(band_ok), coarse + sweep.offset() + fine))
             if state in ("OFF", "COLD"):
                 state = "ACQUIRE"
             elif state == "ACQUIRE":
@@ -791,7 +807,7 @@ def receive(samples, order, rs, fs, rolloff, carrier_hz=0.0, acquire=False, log=
                     fd.reset()
                     saved = None
                     armed = hangover = frozen = 0
-                    band_high = band_low = 0.0
+                    band_corr = previous_raw_on = 0j
                 if state == "WARM":
                     ffe[:], dfe[:], phase_integral, coarse = saved[0], saved[1], saved[2], saved[3]
                     mu_ffe, mu_dfe = LMS_MU_FFE * GEAR_FACTOR, LMS_MU_DFE * GEAR_FACTOR
@@ -854,7 +870,7 @@ def count_errors(decisions, symbols, start):
 
 def measure_acquisition(fields, samples, order, rs, fs, rolloff, settle):
     """Run one channel from a cold start and return its lock history."""
-    log = {"state": [], "events": []}
+    log = {"state": [], "events": [], "decisions": []}
     soft, decisions = receive(samples, order, rs, fs, rolloff, acquire=True, log=log)
     locked = np.array([state == "LOCKED" for state in log["state"]])
     first = int(np.argmax(locked)) if locked.any() else -1
@@ -875,6 +891,7 @@ def measure_acquisition(fields, samples, order, rs, fs, rolloff, settle):
         "first_lock": first,
         "mer_db": mer,
         "events": log["events"],
+        "decisions": log["decisions"],
     }
 
 
@@ -888,6 +905,16 @@ def report_acquisition(rows):
               f"{row['mer_db']:>6.2f}  {' '.join(others[:14])}"
               + (f" ... {len(others)} events" if len(others) > 14 else "")
               + (f" jumps {' '.join(jumps[:24])} ({len(jumps)})" if jumps else ""))
+    print(f"\nband-edge check at every lock decision (angle of Q and offsets in cycles per symbol)")
+    print(f"{'ch':>3} {'symbol':>7} {'state':>5} {'MER':>6} {'angle/pi':>9} {'fine':>9} {'apart':>8} "
+          f"{'alias':>6} {'|Q|/P':>7} {'band':>5}")
+    for row in rows:
+        offset = row["carrier_hz"] / row["rs"]
+        for symbol, state, mer, angle, fine, magnitude, band, carrier in row["decisions"]:
+            apart = (angle - fine + 1.0) % 2.0 - 1.0
+            alias = np.rint((carrier - offset) * 4.0) / 4.0
+            print(f"{row['channel']:>3} {symbol:>7} {state:>5} {mer:>6.2f} {angle:>+9.4f} {fine:>+9.5f} "
+                  f"{apart:>+8.4f} {alias:>+6.2f} {magnitude:>7.4f} {'pass' if band else 'fail':>5}")
 
 
 # =============================================================================
@@ -958,6 +985,10 @@ def main():
                         help="hand-over margin of 128-QAM below its lock MER, dB")
     parser.add_argument("--cross-band", action="store_true",
                         help="gap detector on a band of aligned points at 32 and 128-QAM")
+    parser.add_argument("--no-offload", action="store_true",
+                        help="keep the loop frequency out of the coarse mixer")
+    parser.add_argument("--no-sweep", action="store_true",
+                        help="hold the coarse frequency at sweep position 0 without dwell expiry")
     parser.add_argument("--lock-level", type=float, default=CARRIER["lock_level"],
                         help="coherence lock level, part of the clean value")
     parser.add_argument("--gate", type=float, default=CARRIER["gate"],
@@ -965,7 +996,8 @@ def main():
     args = parser.parse_args()
     CARRIER.update(fd=args.fd, gap=args.fd_gap, fd_step=args.fd_step,
                    rate_shift=args.rate_shift, track_rate_shift=args.track_rate_shift,
-                   lock_level=args.lock_level, gate=args.gate, rate_loop=args.rate_loop)
+                   lock_level=args.lock_level, gate=args.gate, rate_loop=args.rate_loop,
+                   offload=not args.no_offload, sweep=not args.no_sweep)
     if args.acquire_wt_128 is not None:
         CARRIER["acquire_wt"] = {128: args.acquire_wt_128}
     if args.handover_128 is not None:
