@@ -19,10 +19,10 @@ static int code_of(const Slot &slot)
     return code > 4 ? 4 : code;
 }
 
-static int64_t band_average(int64_t average, const cplx &edge)
+static int64_t band_average(int64_t average, int64_t product)
 {
-    const int64_t power = usat((int64_t)rnd_w(mag2(edge), rules::kBandInShift), rules::kBandWidth);
-    return average + asr(power - average, rules::kBandAvgShift);
+    const int64_t r = rsat(product, rules::kBandInShift, rules::kBandWidth);
+    return average + asr(r - average, rules::kBandAvgShift);
 }
 
 Gate Agc::detect(const Slot &slot, const cplx &z_mid, const cplx &z_on)
@@ -53,11 +53,16 @@ Gate Agc::detect(const Slot &slot, const cplx &z_mid, const cplx &z_on)
         ctx_.plong = ctx_.plong + asr(p - ctx_.plong, 8);
     ctx_.armed = std::min<int64_t>(ctx_.armed + 1, 1024);
 
-    // Band edges: z_on + j z_mid passes +Rs/2, z_on - j z_mid passes -Rs/2
+    // Band edges: c = z_mid conj(prev_on) - z_on conj(z_mid), both at lag T/2
     if (!gate_.freeze) {
-        ctx_.bhi = band_average(ctx_.bhi, make_cplx(z_on.i - z_mid.q, z_on.q + z_mid.i));
-        ctx_.blo = band_average(ctx_.blo, make_cplx(z_on.i + z_mid.q, z_on.q - z_mid.i));
+        const cplx &m = z_mid;
+        const cplx &o = z_on;
+        const cplx &p = ctx_.prev_on;
+        const int64_t ci = m.i * p.i + m.q * p.q - o.i * m.i - o.q * m.q;
+        const int64_t cq = m.q * p.i - m.i * p.q - o.q * m.i + o.i * m.q;
+        ctx_.corr = make_cplx(band_average(ctx_.corr.i, ci), band_average(ctx_.corr.q, cq));
     }
+    ctx_.prev_on = z_on;
     return gate_;
 }
 

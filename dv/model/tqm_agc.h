@@ -16,8 +16,8 @@ struct AgcContext {
     int64_t pshort = 0;
     int64_t plong = 0;
     int64_t armed = 0;
-    int64_t bhi = 0;
-    int64_t blo = 0;
+    cplx prev_on;           // z_on of the previous symbol
+    cplx corr;              // lag-T/2 correlation average Q
 };
 
 struct Gate {
@@ -30,7 +30,7 @@ class Agc {
 public:
     void reset() { ctx_ = AgcContext(); }
 
-    // Detector on the interpolant pair and band-edge powers of the pair;
+    // Detector on the interpolant pair and band-edge correlation of the pair;
     // returns the slot's gate.
     Gate detect(const Slot &slot, const cplx &z_mid, const cplx &z_on);
 
@@ -38,8 +38,7 @@ public:
     void scale(const cplx &f_mid, const cplx &f_on, cplx &y_mid, cplx &y_on);
 
     int64_t power_report() const;
-    int64_t band_hi() const { return ctx_.bhi; }
-    int64_t band_lo() const { return ctx_.blo; }
+    cplx band_corr() const { return ctx_.corr; }
 
     const AgcContext &context() const { return ctx_; }
 

@@ -129,8 +129,7 @@ Beat Channel::issue()
     inputs.slc = slc_.metrics();
     inputs.tap_energy = eq_.tap_energy();
     inputs.cma_cost = eq_.cma_cost();
-    inputs.band_hi = agc_.band_hi();
-    inputs.band_lo = agc_.band_lo();
+    inputs.band_corr = agc_.band_corr();
     inputs.car_freq = car_.car_freq();
     inputs.fd_lock = car_.fd_lock();
     inputs.expired = car_.sweep_expired();
@@ -194,8 +193,8 @@ std::vector<HeldWord> Channel::held_state() const
     const AgcContext &agc = agc_.context();
     words.push_back({"agc.gain", agc.gain, 0});
     words.push_back({"agc.plong", agc.plong, 0});
-    words.push_back({"agc.bhi", agc.bhi, 0});
-    words.push_back({"agc.blo", agc.blo, 0});
+    words.push_back({"agc.corr.i", agc.corr.i, 0});
+    words.push_back({"agc.corr.q", agc.corr.q, 0});
     words.push_back({"tim.integ", tim_.context().integ, 0});
 
     const CarContext &car = car_.context();

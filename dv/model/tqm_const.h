@@ -147,12 +147,14 @@ constexpr int kSlopeAvgShift         = 10;       // slope averages for the coast
 constexpr int kFreqAvgShift          = 10;       // integrator averages for the coast
 constexpr int64_t kFreqAgree         = 1 << 19;  // coast on the averages within this of I
 constexpr int64_t kSlopeAgree        = 4096;     // coast on the averages within this of S
-constexpr int kBandInShift           = 8;        // rnd of the edge power
-constexpr int kBandAvgShift          = 8;        // Bhi and Blo averages
+constexpr int kBandInShift           = 8;        // rnd of the lag product
+constexpr int kBandAvgShift          = 8;        // correlation average Q
 constexpr int kBandWidth             = 24;
-constexpr int kBandFreqShift         = 16;       // fine frequency to cycles per symbol 2^-16
-constexpr int kBandSumShift          = 10;       // Bhi + Blo to 15 bits for the product
-constexpr int kBandTermShift         = 5;        // product to 2 f (Bhi + Blo)
-constexpr int64_t kBandRatio         = 4;        // 4 |D - T| <= Bhi + Blo
+constexpr int kBandTurnShift         = 27;       // I1 to pi I1 in 1/64 turn
+constexpr int64_t kBandTan           = 106;      // 256 tan(22.5 degrees)
+constexpr int64_t kBandCos[17]       = {256, 255, 251, 245, 237, 226, 213, 198, 181,
+                                        162, 142, 121,  98,  74,  50,  25,   0};
+constexpr int64_t kBandSin[17]       = {  0,  25,  50,  74,  98, 121, 142, 162, 181,
+                                        198, 213, 226, 237, 245, 251, 255, 256};
 
 }  // namespace rules

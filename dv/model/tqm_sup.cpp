@@ -57,16 +57,16 @@ NextModes Sequencer::restart_modes()
     return next;
 }
 
-// The matched filter sees the part of the loop frequency that the offload has
-// not yet moved, so a true lock has D near 2 f S and a quarter-turn lock does not.
-bool band_check(int64_t band_hi, int64_t band_lo, int64_t car_freq)
+// Q turns by pi times the offset that the matched filter sees, which is I1 at
+// a true lock and a quarter cycle more or less at a quarter-turn lock.
+bool band_check(const cplx &band_corr, int64_t car_freq)
 {
-    const int64_t diff = band_hi - band_lo;
-    const int64_t sum = band_hi + band_lo;
-    const int64_t freq = asr((int64_t)(int32_t)car_freq, kBandFreqShift);
-    const int64_t term = asr(freq * asr(sum, kBandSumShift), kBandTermShift);
-    const int64_t error = diff - term;
-    return kBandRatio * (error < 0 ? -error : error) <= sum;
+    const int64_t k = asr((int64_t)(int32_t)car_freq + ((int64_t)1 << (kBandTurnShift - 1)), kBandTurnShift);
+    const int64_t c = kBandCos[k < 0 ? -k : k];
+    const int64_t s = k < 0 ? -kBandSin[-k] : kBandSin[k];
+    const int64_t vi = band_corr.i * c + band_corr.q * s;
+    const int64_t vq = band_corr.q * c - band_corr.i * s;
+    return 256 * (vq < 0 ? -vq : vq) <= kBandTan * vi;
 }
 
 static bool is_active(int state)
@@ -180,7 +180,7 @@ NextModes Sequencer::step(const Slot &slot, const SupInputs &in)
     next_state_ = next;
 
     // The check of this symbol serves the channel's next decision.
-    ctx_.band = band_check(in.band_hi, in.band_lo, in.car_freq);
+    ctx_.band = band_check(in.band_corr, in.car_freq);
 
     // Hangover, and the end of a freeze that lasts too long
     events_.impulse = in.gate.impulse && ctx_.hold == 0;

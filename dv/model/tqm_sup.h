@@ -26,8 +26,7 @@ struct SupInputs {
     SlcMetrics slc;
     int64_t tap_energy = 0;
     int64_t cma_cost = 0;
-    int64_t band_hi = 0;
-    int64_t band_lo = 0;
+    cplx band_corr;
     int64_t car_freq = 0;
     bool fd_lock = false;
     bool expired = false;
@@ -60,8 +59,8 @@ struct SupEvents {
 
 Mode modes_of(int state, int64_t timer);
 
-// Band-edge check of the averages against the fine frequency
-bool band_check(int64_t band_hi, int64_t band_lo, int64_t car_freq);
+// Band-edge check of the correlation against the fine frequency
+bool band_check(const cplx &band_corr, int64_t car_freq);
 
 class Sequencer {
 public:
