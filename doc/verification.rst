@@ -291,6 +291,22 @@ Fs = 20 Msps, 256-QAM channels at 31.4 dB Es/N0, and the rates 5.056941 and
      - 60,000
      - one echo preset each (``cablelabs1``, ``cablelabs2``, ``cablelabs3``,
        ``strong_reflection``, ``micro_ensemble``)
+   * - ``refl_lock``
+     - 16-QAM at 24 dB and 64-QAM at 26 dB, 1 to 7 MBd (the 1 MBd channels at
+       Fs/Rs 4 and 2.86, presented at 20 Msps), without carrier offset
+     - 16,000
+     - a 600 ns echo at -13 dB and 90, 120, 240 or 270 degrees, true lock
+       through the band-edge check
+   * - ``refl_lock1``
+     - 16-QAM at 1 MBd, Fs/Rs 4 presented at 20 Msps, 24 dB, without
+       carrier offset
+     - 10,000
+     - the same echo at +90 degrees
+   * - ``short_echo``
+     - 16-QAM at 7 MBd and 24 dB, without carrier offset
+     - 20,000
+     - an echo of half a symbol (71 ns) at -8 dB and ±90 degrees or at
+       -10 dB and +90 degrees, two channels each
 
 The bursts of the ``impulse`` case clip the input, as a real converter would,
 and the clipped rails are counted in ``ch<c>.txt``.
@@ -952,6 +968,15 @@ and after it. ``make jump-study`` replays the phase-jump rule of the
 Datapath Specification on traces of the floating-point receiver over the
 same cases.
 
+``make model-band`` runs the band-edge cases on the model alone and prints
+the lock history of every channel: ``band_edge`` with the offload off,
+``band_edge18``, ``refl_lock1``, ``refl_lock`` and ``short_echo``. The
+floating-point receiver runs the same cases with ``--acquire``, and
+``--no-sweep`` and ``--no-offload`` where the test programs the design so.
+At every lock decision it prints the angle of the band-edge correlation
+over pi, the fine frequency in cycles per symbol and the size of the
+correlation against the power.
+
 4.6 Echo Channels
 -----------------
 
@@ -1204,7 +1229,7 @@ Option                     Check on every channel of the run
 =========================  ====================================================
 
 The held-state check reads the model after every symbol. The gain, long
-power average, band-edge powers, timing integrator, carrier slope and its
+power average, band-edge correlation, timing integrator, carrier slope and its
 averages, frequency and jump detector state, CMA cost and short error
 average must not move in a frozen slot. The FFE and DFE taps may take the
 update of the last unfrozen symbol in the first frozen slot of a run, and
@@ -1319,6 +1344,16 @@ band_pass_ci       ci     ``band_edge`` channels 4 to 6, the same at +2 % and
                           ±10 %, LOCKED within the run and no COLD
 band_edge18        long   ``band_edge18``, 16-QAM at +18 % with the sweep at
                           position 0, 1 and 7 MBd, never LOCKED
+refl_lock1_ci      ci     ``refl_lock1``, 16-QAM at 1 MBd under a 600 ns echo
+                          at -13 dB and +90 degrees with the sweep off,
+                          LOCKED within 8,192 symbols and no COLD
+refl_lock_ci       ci     ``refl_lock``, 16- and 64-QAM from 1 to 7 MBd under
+                          the same echo at 90, 120, 240 and 270 degrees,
+                          LOCKED within the lock time bound of the
+                          constellation and no COLD
+short_echo_ci      ci     ``short_echo``, 16-QAM at 7 MBd under a half-symbol
+                          echo at -8 or -10 dB, LOCKED within 8,192 symbols
+                          and no COLD
 false_lock         long   ``false_lock``, 16-QAM at +18 % with the sweep on,
                           LOCKED within 400,000 symbols after at least one COLD
 diverge_ci         ci     ``diverge``, every step shift 0, DIVERGE and COLD

@@ -101,6 +101,24 @@ model-burst: $(TOP_DIR)/model_run $(foreach case,$(MODEL_BURST),$(TOP_STIM_DIR)/
 	  $(TOP_DIR)/model_run $(TOP_STIM_DIR)/$$case || exit 1; \
 	done
 
+# Band-edge check on the model alone: the quarter-turn locks of band_edge
+# (channels 0 to 3, offload off) and band_edge18, the true locks of band_edge
+# (channels 4 to 6) and the true locks under the strong reflection and the
+# half-symbol echo. Prints the lock history of every channel. Outside CI.
+MODEL_BAND     := refl_lock1 refl_lock short_echo band_edge18
+MODEL_BAND_DIR ?= $(TOP_DIR)/band
+
+.PHONY: model-band
+model-band: $(TOP_DIR)/model_run $(MODEL_BAND:%=$(TOP_STIM_DIR)/%/manifest.txt) \
+            $(TOP_STIM_DIR)/band_edge/manifest.txt
+	@mkdir -p $(MODEL_BAND_DIR)
+	@for case in band_edge $(MODEL_BAND); do \
+	  echo "== $$case"; \
+	  $(TOP_DIR)/model_run $(TOP_STIM_DIR)/$$case $$(test $$case = band_edge && echo --set 5=0x1F0A0948) \
+	    > $(MODEL_BAND_DIR)/$$case.txt || { cat $(MODEL_BAND_DIR)/$$case.txt; exit 1; }; \
+	  grep -e ' first_lock ' $(MODEL_BAND_DIR)/$$case.txt || exit 1; \
+	done
+
 # Phase-jump cases on the model alone, and the jump rule replayed on traces of
 # the floating-point receiver. Outside CI.
 JUMP_CASES := phase_jump_ci phase_jump_frac_ci phase_jump_p90 phase_jump_m90 phase_jump_frac \
