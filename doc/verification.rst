@@ -385,7 +385,12 @@ the Frequency Detector section of the recovery chapter, taken from
 ``dv/stim/tqm_fd_fixed.py``. ``--aid-shift`` sets the aid shift of each
 constellation, and ``--rate-shift`` and ``--track-rate-shift`` add a
 frequency-rate term to the aid, which feeds the coarse mixer. The rate term
-is a study option and is not part of the specification.
+is a study option and is not part of the specification. ``--no-sweep`` holds
+the sweep at position 0 without dwell expiry, and ``--no-offload`` keeps the
+loop frequency out of the coarse mixer, as the band-edge tests program the
+design. At every lock decision the receiver prints the angle of the
+band-edge correlation over pi, the fine frequency in cycles per symbol and
+the size of the correlation against the long power average.
 
 3.2 Measurements
 ----------------
@@ -970,12 +975,7 @@ same cases.
 
 ``make model-band`` runs the band-edge cases on the model alone and prints
 the lock history of every channel: ``band_edge`` with the offload off,
-``band_edge18``, ``refl_lock1``, ``refl_lock`` and ``short_echo``. The
-floating-point receiver runs the same cases with ``--acquire``, and
-``--no-sweep`` and ``--no-offload`` where the test programs the design so.
-At every lock decision it prints the angle of the band-edge correlation
-over pi, the fine frequency in cycles per symbol and the size of the
-correlation against the power.
+``band_edge18``, ``refl_lock1``, ``refl_lock`` and ``short_echo``.
 
 4.6 Echo Channels
 -----------------
