@@ -19,10 +19,12 @@ static int code_of(const Slot &slot)
     return code > 4 ? 4 : code;
 }
 
+// Round half up on the step, not asr, which would pull Q by half an LSB of r
+// per component towards minus infinity and decide the check at low levels.
 static int64_t band_average(int64_t average, int64_t product)
 {
-    const int64_t r = rsat(product, rules::kBandInShift, rules::kBandWidth);
-    return average + asr(r - average, rules::kBandAvgShift);
+    const int64_t r = sat(product, rules::kBandWidth);
+    return average + rnd(r - average, rules::kBandAvgShift);
 }
 
 Gate Agc::detect(const Slot &slot, const cplx &z_mid, const cplx &z_on)
