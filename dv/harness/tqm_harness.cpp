@@ -9,6 +9,7 @@
 #include <cstring>
 #include <map>
 #include <memory>
+#include <set>
 #include <stdexcept>
 #include <string>
 #include <vector>
@@ -66,6 +67,7 @@ struct Options {
     long lock_within = 0;                // first LOCKED beat, 0 for no bound
     std::map<int, long> lock_bounds;     // per stimulus channel, over lock_within
     bool never_lock = false;
+    std::set<int> never_lock_channels;   // per stimulus channel
     bool stay_locked = false;            // no loss of lock once locked
     long loss_within = 0;                // loss of lock after a dropout
     long relock_within = 0;              // back to LOCKED after that loss
@@ -74,6 +76,7 @@ struct Options {
     bool relock_bursts = false;          // impulse bursts take the loss and relock bounds of dropouts
     long jump_window = 0;                // PHASE_JUMP after a listed jump
     std::vector<std::string> counts;     // counter bounds such as COLD:1: or WARM::0
+    std::map<int, std::vector<std::string>> channel_counts;   // in place of counts of the same name
     int diverge_from = -1;               // state that a divergence must leave, -1 for no check
     int cold_from = -1;                  // state that must lead to COLD without a divergence
     std::vector<std::pair<int, int>> mer_pairs;   // channel against its reference
@@ -90,10 +93,12 @@ static void usage()
             "           [--probe CHANNEL] [--offload-shift N] [--mu-shift N] [--no-save]\n"
             "           [--dfe-limit N] [--dfe-cma-shift N]\n"
             "           [--watchdog N] [--ready-end CYCLE --expect-drops [--drop-clears N]]\n"
-            "           [--lock-within N] [--lock-bound C=N] [--never-lock] [--stay-locked]\n"
+            "           [--lock-within N] [--lock-bound C=N] [--never-lock] [--never-lock-channel C]\n"
+            "           [--stay-locked]\n"
             "           [--loss-within N --relock-within N [--relock-bursts]] [--erasures] [--held-state]\n"
             "           [--phase-jumps WINDOW]\n"
-            "           [--count NAME:MIN:MAX] [--mer-pair C=R --max-mer-cost DB]\n"
+            "           [--count NAME:MIN:MAX] [--channel-count C=NAME:MIN:MAX]\n"
+            "           [--mer-pair C=R --max-mer-cost DB]\n"
             "           [--diverge-from STATE] [--cold-from STATE]\n"
             "           [--scenario NAME]\n"
             "           [+verilator+...]\n");
@@ -156,6 +161,14 @@ static Options parse(int argc, char **argv)
         else if (arg == "--relock-bursts") options.relock_bursts = true;
         else if (arg == "--phase-jumps")  options.jump_window = std::stol(argv[++k]);
         else if (arg == "--count")        options.counts.push_back(argv[++k]);
+        else if (arg == "--never-lock-channel") options.never_lock_channels.insert(std::stoi(argv[++k]));
+        else if (arg == "--channel-count") {
+            const std::string value = argv[++k];
+            const size_t equals = value.find('=');
+            if (equals == std::string::npos)
+                throw std::runtime_error("--channel-count takes C=NAME:MIN:MAX");
+            options.channel_counts[std::stoi(value.substr(0, equals))].push_back(value.substr(equals + 1));
+        }
         else if (arg == "--diverge-from") options.diverge_from = state_code(argv[++k]);
         else if (arg == "--cold-from")    options.cold_from = state_code(argv[++k]);
         else if (arg == "--max-mer-cost") options.max_mer_cost = std::stod(argv[++k]);
@@ -931,6 +944,19 @@ bool Run::judge_targets()
 {
     bool ok = true;
     char text[300];
+
+    // A channel rule that names no channel of the run cannot be judged
+    std::set<int> named(options_.never_lock_channels);
+    for (const auto &entry : options_.channel_counts)
+        named.insert(entry.first);
+    for (const int index : named) {
+        bool found = false;
+        for (const StimChannel &channel : stim_.channels)
+            found |= channel.index == index;
+        if (!found)
+            ok = target_missed("channel rule for channel " + std::to_string(index) + ", which the run does not have");
+    }
+
     for (size_t n = 0; n < stim_.channels.size(); ++n) {
         const StimChannel &channel = stim_.channels[n];
         const int c = configs_.size() > n ? configs_[n].channel : dut_channel(channel.index);
@@ -943,14 +969,15 @@ bool Run::judge_targets()
         // Lock time
         const auto bound = options_.lock_bounds.find(channel.index);
         const long lock_bound = bound != options_.lock_bounds.end() ? bound->second : options_.lock_within;
-        if (lock_bound || options_.never_lock) {
+        const bool never_lock = options_.never_lock || options_.never_lock_channels.count(channel.index);
+        if (lock_bound || never_lock) {
             const bool late = locked_at < 0 || locked_at > lock_bound;
             snprintf(text, sizeof text, "lock channel %d qam %d carrier %+.2f%% symbols %ld bound %ld%s",
-                     channel.index, channel.qam, percent, locked_at, options_.never_lock ? 0L : lock_bound,
-                     options_.never_lock ? (locked_at < 0 ? " never, as required" : " locked against the rule")
-                                         : (late ? (locked_at < 0 ? " never" : " late") : ""));
+                     channel.index, channel.qam, percent, locked_at, never_lock ? 0L : lock_bound,
+                     never_lock ? (locked_at < 0 ? " never, as required" : " locked against the rule")
+                                : (late ? (locked_at < 0 ? " never" : " late") : ""));
             printf("%s\n", text);
-            if (options_.never_lock ? locked_at >= 0 : late)
+            if (never_lock ? locked_at >= 0 : late)
                 ok = target_missed(text);
         }
 
@@ -1064,8 +1091,21 @@ bool Run::judge_targets()
         if ((options_.diverge_from >= 0 || options_.cold_from >= 0) && !judge_states(channel.index, c))
             ok = false;
 
-        // Counter bounds NAME:MIN:MAX, either bound may be left empty
+        // Counter bounds NAME:MIN:MAX, either bound may be left empty. A rule
+        // of the channel replaces the common rules of the same name.
+        const auto own = options_.channel_counts.find(channel.index);
+        const std::vector<std::string> none;
+        const std::vector<std::string> &channel_rules = own != options_.channel_counts.end() ? own->second : none;
+        std::vector<std::string> rules = channel_rules;
         for (const std::string &rule : options_.counts) {
+            const std::string name = rule.substr(0, rule.find(':'));
+            bool replaced = false;
+            for (const std::string &other : channel_rules)
+                replaced |= other.substr(0, other.find(':')) == name;
+            if (!replaced)
+                rules.push_back(rule);
+        }
+        for (const std::string &rule : rules) {
             const size_t first = rule.find(':');
             const size_t second = first == std::string::npos ? first : rule.find(':', first + 1);
             if (second == std::string::npos) {
