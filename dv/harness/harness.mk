@@ -103,18 +103,20 @@ model-burst: $(TOP_DIR)/model_run $(foreach case,$(MODEL_BURST),$(TOP_STIM_DIR)/
 
 # Band-edge check on the model alone: the quarter-turn locks of band_edge
 # (channels 0 to 3, offload off) and band_edge18, the true locks of band_edge
-# (channels 4 to 6) and the true locks under the strong reflection and the
-# half-symbol echo. Prints the lock history of every channel. Outside CI.
-MODEL_BAND     := refl_lock1 refl_lock short_echo band_edge18
-MODEL_BAND_DIR ?= $(TOP_DIR)/band
+# (channels 4 to 6), both kinds at low level in band_low (offload off) and the
+# true locks under the strong reflection and the half-symbol echo. Prints the
+# lock history of every channel. Outside CI.
+MODEL_BAND            := band_edge band_low refl_lock1 refl_lock short_echo band_edge18
+MODEL_BAND_NO_OFFLOAD := band_edge band_low
+MODEL_BAND_DIR        ?= $(TOP_DIR)/band
 
 .PHONY: model-band
-model-band: $(TOP_DIR)/model_run $(MODEL_BAND:%=$(TOP_STIM_DIR)/%/manifest.txt) \
-            $(TOP_STIM_DIR)/band_edge/manifest.txt
+model-band: $(TOP_DIR)/model_run $(MODEL_BAND:%=$(TOP_STIM_DIR)/%/manifest.txt)
 	@mkdir -p $(MODEL_BAND_DIR)
-	@for case in band_edge $(MODEL_BAND); do \
+	@for case in $(MODEL_BAND); do \
 	  echo "== $$case"; \
-	  $(TOP_DIR)/model_run $(TOP_STIM_DIR)/$$case $$(test $$case = band_edge && echo --set 5=0x1F0A0948) \
+	  $(TOP_DIR)/model_run $(TOP_STIM_DIR)/$$case \
+	    $$(case " $(MODEL_BAND_NO_OFFLOAD) " in *" $$case "*) echo --set 5=0x1F0A0948;; esac) \
 	    > $(MODEL_BAND_DIR)/$$case.txt || { cat $(MODEL_BAND_DIR)/$$case.txt; exit 1; }; \
 	  grep -e ' first_lock ' $(MODEL_BAND_DIR)/$$case.txt || exit 1; \
 	done
@@ -185,9 +187,9 @@ top_batch = $(MAKE) --no-print-directory -k COVER=$(COVER) \
             $(MAKE) --no-print-directory -k -j$(TOP_TEST_JOBS) COVER=$(COVER) $(1:%=top-%)
 
 # The longest tests start first, so that they do not trail behind the short
-# ones: the two band-edge tests on the whole 60,000-symbol case, then the
-# known tests.
-TOP_FIRST := $(filter band_edge_ci band_pass_ci,$(TOP_CI_TESTS))
+# ones: the two band-edge tests on the whole 60,000-symbol case and the
+# 40,000-symbol low-level test, then the known tests.
+TOP_FIRST := $(filter band_edge_ci band_pass_ci band_low_ci,$(TOP_CI_TESTS))
 
 test-top:
 	@$(call top_batch,$(TOP_FIRST) $(TOP_KNOWN_TESTS) $(filter-out $(TOP_FIRST),$(TOP_CI_TESTS))); \
