@@ -307,6 +307,12 @@ Fs = 20 Msps, 256-QAM channels at 31.4 dB Es/N0, and the rates 5.056941 and
      - 20,000
      - an echo of half a symbol (71 ns) at -8 dB and ±90 degrees or at
        -10 dB and +90 degrees, two channels each
+   * - ``band_low``
+     - 16-QAM at 7 MBd, 25 dB and roll-off 0.25, at ±14 and ±15 % of Rs
+       (quarter-turn locks with the offload off) and at 0 and ±10 %, each at
+       -33 and -40 dBFS
+     - 40,000
+     - band-edge check near the lowest level that the gain control takes
 
 The bursts of the ``impulse`` case clip the input, as a real converter would,
 and the clipped rails are counted in ``ch<c>.txt``.
@@ -974,8 +980,13 @@ Datapath Specification on traces of the floating-point receiver over the
 same cases.
 
 ``make model-band`` runs the band-edge cases on the model alone and prints
-the lock history of every channel: ``band_edge`` with the offload off,
-``band_edge18``, ``refl_lock1``, ``refl_lock`` and ``short_echo``.
+the lock history of every channel: ``band_edge`` and ``band_low`` with the
+offload off, ``refl_lock1``, ``refl_lock``, ``short_echo`` and
+``band_edge18``. The target prints the histories and judges none of them.
+The tests of Section 5.6 hold the quarter-turn channels and ``band_edge18``
+to no LOCKED beat, and the true locks to LOCKED without COLD. At the low
+levels of ``band_low`` a quarter-turn channel can stay in ACQUIRE for the
+whole run, and such a channel does not exercise the check.
 
 4.6 Echo Channels
 -----------------
@@ -1193,7 +1204,9 @@ Option                     Check on every channel of the run
 =========================  ====================================================
 ``--lock-within N``        first LOCKED beat at most N symbols after the start,
                            ``--lock-bound C=N`` sets the bound of channel C
-``--never-lock``           no LOCKED beat in the whole run
+``--never-lock``           no LOCKED beat in the whole run,
+                           ``--never-lock-channel C`` sets this for channel C
+                           alone
 ``--stay-locked``          no beat out of lock after the first LOCKED beat
 ``--loss-within N``        LOCKED 16 beats before each dropout, and LOCKED
                            clear at most N symbols after its start
@@ -1215,7 +1228,9 @@ Option                     Check on every channel of the run
                            alarm)
 ``--count NAME:MIN:MAX``   the counter NAME (WARM, COLD, DIVERGE, PHASE_JUMP,
                            IMPULSE, LOCKS, LOCK_LOSS) from MIN to MAX, either
-                           of which may be left empty
+                           of which may be left empty. ``--channel-count
+                           C=NAME:MIN:MAX`` replaces the rule of that name on
+                           channel C, or sets it there alone
 ``--mer-pair C=R``         MER of channel C from the soft outputs after the
                            settling count at most ``--max-mer-cost`` below that
                            of channel R
@@ -1227,6 +1242,8 @@ Option                     Check on every channel of the run
 ``--cold-from STATE``      at least one change from STATE to COLD without a
                            divergence, from the same trace
 =========================  ====================================================
+
+A channel rule that names a channel the run does not hold misses its target.
 
 The held-state check reads the model after every symbol. The gain, long
 power average, band-edge correlation, timing integrator, carrier slope and its
@@ -1342,6 +1359,12 @@ band_edge_ci       ci     ``band_edge`` channels 0 to 3, 16-QAM at ±14 % and
                           counted
 band_pass_ci       ci     ``band_edge`` channels 4 to 6, the same at +2 % and
                           ±10 %, LOCKED within the run and no COLD
+band_low_ci        ci     ``band_low``, the four quarter-turn channels of
+                          ``band_edge`` and true locks at 0 and ±10 %, each
+                          at -33 and -40 dBFS, with the sweep at position 0
+                          and the offload off, the quarter-turn channels
+                          never LOCKED, the true locks LOCKED within the
+                          40,000-symbol run and no COLD
 band_edge18        long   ``band_edge18``, 16-QAM at +18 % with the sweep at
                           position 0, 1 and 7 MBd, never LOCKED
 refl_lock1_ci      ci     ``refl_lock1``, 16-QAM at 1 MBd under a 600 ns echo
@@ -1945,7 +1968,7 @@ lint        three builds in Verilator and slang, every file in Verible, every
             document
 test        8 unit testbenches in Verilator and in the simulator, and 3
             top-level simulators, all Verilator builds with coverage, then
-            every unit run, 29 top-level tests of group ``ci`` and 9 of group
+            every unit run and every top-level test of groups ``ci`` and
             ``known``
 elab        three builds in synthesis lint
 formal      22 proof tasks, 11 groups at two and at three channels
@@ -1959,10 +1982,11 @@ the 3 top-level simulators again with coverage and ran the 29 top-level tests
 and the 8 unit runs a second time, and the formal step proved every property
 at two channels in one task. A mutant row still needs a build of its own,
 because its RTL differs. The two band-edge tests, which run the whole
-60,000-symbol case, and the known tests are the longest of the top-level set,
-so they start first. In the run of Section 7.3 the band-edge tests took about
-510 s each, started among the last and ran until 30 s before the end of the
-step.
+60,000-symbol case, ``band_low_ci`` with its 40,000 symbols and the known
+tests are the longest of the top-level set, so they start first. In the run
+of Section 7.3, which did not hold ``band_low_ci``, the two band-edge tests
+took about 510 s each, started among the last and ran until 30 s before the
+end of the step.
 
 8.2 Build Settings
 ------------------
