@@ -291,6 +291,28 @@ Fs = 20 Msps, 256-QAM channels at 31.4 dB Es/N0, and the rates 5.056941 and
      - 60,000
      - one echo preset each (``cablelabs1``, ``cablelabs2``, ``cablelabs3``,
        ``strong_reflection``, ``micro_ensemble``)
+   * - ``refl_lock``
+     - 16-QAM at 24 dB and 64-QAM at 26 dB, 1 to 7 MBd (the 1 MBd channels at
+       Fs/Rs 4 and 2.86, presented at 20 Msps), without carrier offset
+     - 16,000
+     - a 600 ns echo at -13 dB and 90, 120, 240 or 270 degrees, true lock
+       through the band-edge check
+   * - ``refl_lock1``
+     - 16-QAM at 1 MBd, Fs/Rs 4 presented at 20 Msps, 24 dB, without
+       carrier offset
+     - 10,000
+     - the same echo at +90 degrees
+   * - ``short_echo``
+     - 16-QAM at 7 MBd and 24 dB, without carrier offset
+     - 20,000
+     - an echo of half a symbol (71 ns) at -8 dB and ±90 degrees or at
+       -10 dB and +90 degrees, two channels each
+   * - ``band_low``
+     - 16-QAM at 7 MBd, 25 dB and roll-off 0.25, at ±14 and ±15 % of Rs
+       (quarter-turn locks with the offload off) and at 0 and ±10 %, each at
+       -33 and -40 dBFS
+     - 40,000
+     - band-edge check near the lowest level that the gain control takes
 
 The bursts of the ``impulse`` case clip the input, as a real converter would,
 and the clipped rails are counted in ``ch<c>.txt``.
@@ -369,7 +391,12 @@ the Frequency Detector section of the recovery chapter, taken from
 ``dv/stim/tqm_fd_fixed.py``. ``--aid-shift`` sets the aid shift of each
 constellation, and ``--rate-shift`` and ``--track-rate-shift`` add a
 frequency-rate term to the aid, which feeds the coarse mixer. The rate term
-is a study option and is not part of the specification.
+is a study option and is not part of the specification. ``--no-sweep`` holds
+the sweep at position 0 without dwell expiry, and ``--no-offload`` keeps the
+loop frequency out of the coarse mixer, as the band-edge tests program the
+design. At every lock decision the receiver prints the angle of the
+band-edge correlation over pi, the fine frequency in cycles per symbol and
+the size of the correlation against the long power average.
 
 3.2 Measurements
 ----------------
@@ -1006,6 +1033,15 @@ and after it. ``make jump-study`` replays the phase-jump rule of the
 Datapath Specification on traces of the floating-point receiver over the
 same cases.
 
+``make model-band`` runs the band-edge cases on the model alone and prints
+the lock history of every channel: ``band_edge`` and ``band_low`` with the
+offload off, ``refl_lock1``, ``refl_lock``, ``short_echo`` and
+``band_edge18``. The target prints the histories and judges none of them.
+The tests of Section 5.6 hold the quarter-turn channels and ``band_edge18``
+to no LOCKED beat, and the true locks to LOCKED without COLD. At the low
+levels of ``band_low`` a quarter-turn channel can stay in ACQUIRE for the
+whole run, and such a channel does not exercise the check.
+
 4.6 Echo Channels
 -----------------
 
@@ -1227,7 +1263,9 @@ Option                     Check on every channel of the run
 =========================  ====================================================
 ``--lock-within N``        first LOCKED beat at most N symbols after the start,
                            ``--lock-bound C=N`` sets the bound of channel C
-``--never-lock``           no LOCKED beat in the whole run
+``--never-lock``           no LOCKED beat in the whole run,
+                           ``--never-lock-channel C`` sets this for channel C
+                           alone
 ``--stay-locked``          no beat out of lock after the first LOCKED beat
 ``--loss-within N``        LOCKED 16 beats before each dropout, and LOCKED
                            clear at most N symbols after its start
@@ -1249,7 +1287,9 @@ Option                     Check on every channel of the run
                            alarm)
 ``--count NAME:MIN:MAX``   the counter NAME (WARM, COLD, DIVERGE, PHASE_JUMP,
                            IMPULSE, LOCKS, LOCK_LOSS) from MIN to MAX, either
-                           of which may be left empty
+                           of which may be left empty. ``--channel-count
+                           C=NAME:MIN:MAX`` replaces the rule of that name on
+                           channel C, or sets it there alone
 ``--mer-pair C=R``         MER of channel C from the soft outputs after the
                            settling count at most ``--max-mer-cost`` below that
                            of channel R
@@ -1262,8 +1302,10 @@ Option                     Check on every channel of the run
                            divergence, from the same trace
 =========================  ====================================================
 
+A channel rule that names a channel the run does not hold misses its target.
+
 The held-state check reads the model after every symbol. The gain, long
-power average, band-edge powers, timing integrator, carrier slope and its
+power average, band-edge correlation, timing integrator, carrier slope and its
 averages, frequency and jump detector state, CMA cost and short error
 average must not move in a frozen slot. The FFE and DFE taps may take the
 update of the last unfrozen symbol in the first frozen slot of a run, and
@@ -1376,8 +1418,24 @@ band_edge_ci       ci     ``band_edge`` channels 0 to 3, 16-QAM at ±14 % and
                           counted
 band_pass_ci       ci     ``band_edge`` channels 4 to 6, the same at +2 % and
                           ±10 %, LOCKED within the run and no COLD
+band_low_ci        ci     ``band_low``, the four quarter-turn channels of
+                          ``band_edge`` and true locks at 0 and ±10 %, each
+                          at -33 and -40 dBFS, with the sweep at position 0
+                          and the offload off, the quarter-turn channels
+                          never LOCKED, the true locks LOCKED within the
+                          40,000-symbol run and no COLD
 band_edge18        long   ``band_edge18``, 16-QAM at +18 % with the sweep at
                           position 0, 1 and 7 MBd, never LOCKED
+refl_lock1_ci      ci     ``refl_lock1``, 16-QAM at 1 MBd under a 600 ns echo
+                          at -13 dB and +90 degrees with the sweep off,
+                          LOCKED within 8,192 symbols and no COLD
+refl_lock_ci       ci     ``refl_lock``, 16- and 64-QAM from 1 to 7 MBd under
+                          the same echo at 90, 120, 240 and 270 degrees,
+                          LOCKED within the lock time bound of the
+                          constellation and no COLD
+short_echo_ci      ci     ``short_echo``, 16-QAM at 7 MBd under a half-symbol
+                          echo at -8 or -10 dB, LOCKED within 8,192 symbols
+                          and no COLD
 false_lock         long   ``false_lock``, 16-QAM at +18 % with the sweep on,
                           LOCKED within 400,000 symbols after at least one COLD
 diverge_ci         ci     ``diverge``, every step shift 0, DIVERGE and COLD
@@ -1969,7 +2027,7 @@ lint        three builds in Verilator and slang, every file in Verible, every
             document
 test        8 unit testbenches in Verilator and in the simulator, and 3
             top-level simulators, all Verilator builds with coverage, then
-            every unit run, 29 top-level tests of group ``ci`` and 9 of group
+            every unit run and every top-level test of groups ``ci`` and
             ``known``
 elab        three builds in synthesis lint
 formal      22 proof tasks, 11 groups at two and at three channels
@@ -1983,10 +2041,11 @@ the 3 top-level simulators again with coverage and ran the 29 top-level tests
 and the 8 unit runs a second time, and the formal step proved every property
 at two channels in one task. A mutant row still needs a build of its own,
 because its RTL differs. The two band-edge tests, which run the whole
-60,000-symbol case, and the known tests are the longest of the top-level set,
-so they start first. In the run of Section 7.3 the band-edge tests took about
-510 s each, started among the last and ran until 30 s before the end of the
-step.
+60,000-symbol case, ``band_low_ci`` with its 40,000 symbols and the known
+tests are the longest of the top-level set, so they start first. In the run
+of Section 7.3, which did not hold ``band_low_ci``, the two band-edge tests
+took about 510 s each, started among the last and ran until 30 s before the
+end of the step.
 
 8.2 Build Settings
 ------------------
