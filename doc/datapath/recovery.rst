@@ -1008,6 +1008,14 @@ Offset                     Roll-off  Offload   Result
 +2% and +-10%              0.25      off       true lock
 =========================  ========  ========  ==================================
 
+The floating-point receiver, run with the sweep off and, for the cases of
+the table, the offload off, logs angle(Q) / pi - I1 at every lock decision.
+It lay between -0.017 and +0.017 cycles per symbol at every decision of the
+true locks of the table, of the echo cases of the true-lock tests (the
+-13 dBc reflection at four phases, 16- and 64-QAM from 1 to 7 MBd, and the
+half-symbol echoes), and of a flat channel, and between 0.236 and 0.264 at
+the 28 decisions on the quarter-turn locks, against the window of +-0.125.
+
 With the offload on, the quarter-turn lock moves into the coarse mixer, and
 the spectrum then lies Rs/4 off the matched filter. A linear equalizer of
 any length is bounded near 11 dB there at a roll-off of 0.18, and the timing
