@@ -951,26 +951,39 @@ module tqm_car
   // ---------------------------------------------------------------------------
   // Frequency and phase-jump detectors
   // ---------------------------------------------------------------------------
-  fd_state_t                   fd_state;
+  fd_state_t                         fd_state;
   // Strobes for the bound checker, the write takes both states on a fixed cycle
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                        fd_valid;
-  logic                        jump_valid;
+  logic                              fd_valid;
+  logic                              jump_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  jump_state_t                 jump_state;
-  logic                        jump_clear;
-  logic                        phase_jump;
-  logic                        phase_dir;
-  logic                        phase_dir_valid;
+  jump_state_t                       jump_state;
+  logic                              jump_clear;
+  logic                              phase_jump;
+  logic                              phase_dir;
+  logic                              phase_dir_valid;
 
-  // The normalization gain gets a register of its own, loaded a cycle ahead,
-  // because the bits of the stage register drive too many loads for the
-  // products that start from them.
-  logic        [NormGainW-1:0] fd_gain_q;
-  fd_state_t                   fd_state_in;
+  // The normalization gain and its digits are loaded a cycle ahead. The gain
+  // is recoded ahead of the digit register, so that the digit flops drive the
+  // rows of the gain products straight.
+  logic        [ NormGainW-1:0]      fd_gain_q;
+  logic        [DataDigits-1:0][2:0] fd_gain_digits;
+  logic        [DataDigits-1:0][2:0] fd_gain_digits_q;
+  fd_state_t                         fd_state_in;
+
+  tqm_booth #(
+      .Width(DataW)
+  ) u_fd_gain_digits (
+      .value ({1'b0, stage_q[SY].ctx.fd.gain}),
+      .negate(1'b0),
+      .digits(fd_gain_digits)
+  );
 
   always_ff @(posedge clk) begin
-    if (at_cycle(TY - 1, phase_q)) fd_gain_q <= stage_q[SY].ctx.fd.gain;
+    if (at_cycle(TY - 1, phase_q)) begin
+      fd_gain_q        <= stage_q[SY].ctx.fd.gain;
+      fd_gain_digits_q <= fd_gain_digits;
+    end
   end
 
   always_comb begin
@@ -982,18 +995,19 @@ module tqm_car
   // channel's next slot, so the outputs of this symbol are left open.
   /* verilator lint_off PINCONNECTEMPTY */
   tqm_car_fd u_fd (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (y.valid),
-      .state_in (fd_state_in),
-      .y        (y_data),
-      .qam      (stage_q[SY].qam),
-      .clear    (stage_q[SY].init || stage_q[SY].mode != CAR_FD),
-      .hold     (stage_q[SY].freeze),
-      .out_valid(fd_valid),
-      .state_out(fd_state),
-      .fd_err   (),
-      .fd_lock  ()
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (y.valid),
+      .state_in   (fd_state_in),
+      .gain_digits(fd_gain_digits_q),
+      .y          (y_data),
+      .qam        (stage_q[SY].qam),
+      .clear      (stage_q[SY].init || stage_q[SY].mode != CAR_FD),
+      .hold       (stage_q[SY].freeze),
+      .out_valid  (fd_valid),
+      .state_out  (fd_state),
+      .fd_err     (),
+      .fd_lock    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

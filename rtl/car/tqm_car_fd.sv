@@ -5,24 +5,26 @@
 module tqm_car_fd
   import tqm_pkg::*;
   import tqm_rcv_pkg::*;
-(
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     in_valid,
-    input  fd_state_t                state_in,
-    input  cplx_t                    y,
-    input  qam_e                     qam,
-    input  logic                     clear,
-    input  logic                     hold,
-    output logic                     out_valid,
-    output fd_state_t                state_out,
-    output logic signed [FdErrW-1:0] fd_err,
-    output logic                     fd_lock
+#(
+    localparam int unsigned Digits = (DataW + 1) / 2
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          in_valid,
+    input  fd_state_t                     state_in,
+    input  logic        [Digits-1:0][2:0] gain_digits,
+    input  cplx_t                         y,
+    input  qam_e                          qam,
+    input  logic                          clear,
+    input  logic                          hold,
+    output logic                          out_valid,
+    output fd_state_t                     state_out,
+    output logic signed [FdErrW-1:0]      fd_err,
+    output logic                          fd_lock
 );
 
   localparam int unsigned WideW = 34;
   localparam int unsigned Mag2W = 2 * DataW + 1;
-  localparam int unsigned Digits = (DataW + 1) / 2;
   localparam int unsigned ScaleDigits = (FdScaleW + 2) / 2;
   localparam int unsigned PfShift = 8;
   localparam int unsigned PfWideW = FdFreqW + PfShift;
@@ -93,11 +95,13 @@ module tqm_car_fd
   digits_t                            u_i_digits_q;
   digits_t                            u_q_digits_q;
 
-  // The normalized sample u and its digits take stages 1 to 3
+  // The normalized sample u and its digits take stages 1 to 3. The caller
+  // recodes the gain of state_in ahead of its register, so that gain_digits
+  // drive the rows of the gain products straight.
   tqm_car_fd_norm u_norm (
       .clk         (clk),
       .y           (y),
-      .gain        (state_in.gain),
+      .gain_digits (gain_digits),
       .shift       (state_in.shift),
       .u_q         (u3_q),
       .u_i_digits_q(u_i_digits_q),

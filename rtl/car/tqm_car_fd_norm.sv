@@ -10,7 +10,7 @@ module tqm_car_fd_norm
 ) (
     input  logic                      clk,
     input  cplx_t                     y,
-    input  logic  [ FdGainW-1:0]      gain,
+    input  logic  [  Digits-1:0][2:0] gain_digits,
     input  logic  [FdShiftW-1:0]      shift,
     output cplx_t                     u_q,
     output logic  [  Digits-1:0][2:0] u_i_digits_q,
@@ -46,21 +46,12 @@ module tqm_car_fd_norm
   // ---------------------------------------------------------------------------
   // Stage 1: gain products
   // ---------------------------------------------------------------------------
-  pair_t                  prod_i_q;
-  pair_t                  prod_q_q;
-  word_t                  round_q;
-  logic    [FdShiftW-1:0] shift1_q;
-  digits_t                gain_digits;
-  pair_t                  prod_i;
-  pair_t                  prod_q;
-
-  tqm_booth #(
-      .Width(DataW)
-  ) u_gain_digits (
-      .value ({1'b0, gain}),
-      .negate(1'b0),
-      .digits(gain_digits)
-  );
+  pair_t                prod_i_q;
+  pair_t                prod_q_q;
+  word_t                round_q;
+  logic  [FdShiftW-1:0] shift1_q;
+  pair_t                prod_i;
+  pair_t                prod_q;
 
   tqm_mul_cs #(
       .XW    (DataW),

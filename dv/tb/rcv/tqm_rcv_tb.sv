@@ -8,6 +8,7 @@ module tqm_rcv_tb;
   import tqm_rcv_ref_pkg::*;
 
   localparam int Chans = 4;
+  localparam int unsigned FdDigits = (DataW + 1) / 2;
 
   // ---------------------------------------------------------------------------
   // Clock and reset
@@ -18,35 +19,47 @@ module tqm_rcv_tb;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  int                       errors = 0;
+  int                              errors = 0;
 
   // ---------------------------------------------------------------------------
   // Devices
   // ---------------------------------------------------------------------------
-  logic                     fd_in_valid;
-  fd_state_t                fd_state_in;
-  cplx_t                    fd_y;
-  qam_e                     fd_qam;
-  logic                     fd_clear;
-  logic                     fd_hold;
-  logic                     fd_out_valid;
-  fd_state_t                fd_state_out;
-  logic signed [FdErrW-1:0] fd_err;
-  logic                     fd_lock;
+  logic                            fd_in_valid;
+  fd_state_t                       fd_state_in;
+  logic        [FdDigits-1:0][2:0] fd_gain_digits;
+  cplx_t                           fd_y;
+  qam_e                            fd_qam;
+  logic                            fd_clear;
+  logic                            fd_hold;
+  logic                            fd_out_valid;
+  fd_state_t                       fd_state_out;
+  logic signed [  FdErrW-1:0]      fd_err;
+  logic                            fd_lock;
+
+  // The carrier unit recodes the gain ahead of its register. Here the digits
+  // come straight from the gain of the driven state.
+  tqm_booth #(
+      .Width(DataW)
+  ) u_fd_gain_digits (
+      .value ({1'b0, fd_state_in.gain}),
+      .negate(1'b0),
+      .digits(fd_gain_digits)
+  );
 
   tqm_car_fd u_fd (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (fd_in_valid),
-      .state_in (fd_state_in),
-      .y        (fd_y),
-      .qam      (fd_qam),
-      .clear    (fd_clear),
-      .hold     (fd_hold),
-      .out_valid(fd_out_valid),
-      .state_out(fd_state_out),
-      .fd_err   (fd_err),
-      .fd_lock  (fd_lock)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (fd_in_valid),
+      .state_in   (fd_state_in),
+      .gain_digits(fd_gain_digits),
+      .y          (fd_y),
+      .qam        (fd_qam),
+      .clear      (fd_clear),
+      .hold       (fd_hold),
+      .out_valid  (fd_out_valid),
+      .state_out  (fd_state_out),
+      .fd_err     (fd_err),
+      .fd_lock    (fd_lock)
   );
 
   logic                        sw_in_valid;
