@@ -94,18 +94,22 @@ module tqm_car_fd
   cplx_t                              u3_q;
   digits_t                            u_i_digits_q;
   digits_t                            u_q_digits_q;
+  logic signed [      DataW-1:0]      u_i_copy_q;
+  digits_t                            u_q_digits_copy_q;
 
   // The normalized sample u and its digits take stages 1 to 3. The caller
   // recodes the gain of state_in ahead of its register, so that gain_digits
   // drive the rows of the gain products straight.
   tqm_car_fd_norm u_norm (
-      .clk         (clk),
-      .y           (y),
-      .gain_digits (gain_digits),
-      .shift       (state_in.shift),
-      .u_q         (u3_q),
-      .u_i_digits_q(u_i_digits_q),
-      .u_q_digits_q(u_q_digits_q)
+      .clk              (clk),
+      .y                (y),
+      .gain_digits      (gain_digits),
+      .shift            (state_in.shift),
+      .u_q              (u3_q),
+      .u_i_digits_q     (u_i_digits_q),
+      .u_q_digits_q     (u_q_digits_q),
+      .u_i_copy_q       (u_i_copy_q),
+      .u_q_digits_copy_q(u_q_digits_copy_q)
   );
 
   // Products in carry-save form, added in stage 2
@@ -337,8 +341,8 @@ module tqm_car_fd
       .Width   (WideW),
       .Products(1)
   ) u_vq4 (
-      .x     (u3_q.i),
-      .digits(u_q_digits_q),
+      .x     (u_i_copy_q),
+      .digits(u_q_digits_copy_q),
       .addend(WideW'(1 << 10)),
       .sum   (vq4.sum),
       .carry (vq4.carry)
@@ -361,15 +365,18 @@ module tqm_car_fd
   always_ff @(posedge clk) begin
     vi4_q    <= vi4;
     vq4_q    <= vq4;
-    u4_q     <= u3_q;
     power4_q <= power_sum[FdPowerW-1:0];
     freq4_q  <= freq3_q;
     coh4_q   <= coh3_q;
     count4_q <= count3_q;
   end
 
-  // The ring test takes its own copy of u, so that its tree waits a stage
+  // The ring test takes its own copy of u, so that its tree waits a stage.
+  // The block is kept like the registers of u in the normalization, so that
+  // no flop drives both an operand and a row.
+  (* keep *)
   always_ff @(posedge clk) begin
+    u4_q          <= u3_q;
     u_i_digits4_q <= u_i_digits_q;
     u_q_digits4_q <= u_q_digits_q;
   end
@@ -381,6 +388,7 @@ module tqm_car_fd
   logic signed [   DataW-1:0] v_i_copy5_q;
   digits_t                    v_i_digits5_q;
   digits_t                    v_q_digits5_q;
+  digits_t                    v_q_digits_copy5_q;
   pair_t                      ring5_q;
   logic        [ FdGainW-1:0] gain5_q;
   logic        [FdShiftW-1:0] shift5_q;
@@ -457,16 +465,20 @@ module tqm_car_fd
     frac      = power_ext[6'(lead)+:4];
   end
 
+  // Kept like the registers of u, so that each register of v drives one
+  // operand or the rows of one tree.
+  (* keep *)
   always_ff @(posedge clk) begin
-    v5_q          <= v5;
-    // A copy of v.i for wq halves the fan-out of the v5_q flops
-    v_i_copy5_q   <= v5.i;
-    v_i_digits5_q <= v_i_digits;
-    v_q_digits5_q <= v_q_digits;
-    ring5_q       <= ring5;
+    v5_q               <= v5;
+    v_i_digits5_q      <= v_i_digits;
+    v_q_digits5_q      <= v_q_digits;
+    // Copies for wq
+    v_i_copy5_q        <= v5.i;
+    v_q_digits_copy5_q <= v_q_digits;
   end
 
   always_ff @(posedge clk) begin
+    ring5_q  <= ring5;
     gain5_q  <= fd_rsqrt(lead[0], frac);
     shift5_q <= FdShiftW'(lead[4:1]) + FdShiftW'(FdNormBase);
   end
@@ -504,7 +516,7 @@ module tqm_car_fd
       .Products(1)
   ) u_wq6 (
       .x     (v_i_copy5_q),
-      .digits(v_q_digits5_q),
+      .digits(v_q_digits_copy5_q),
       .addend(WideW'(1 << 11)),
       .sum   (wq6.sum),
       .carry (wq6.carry)

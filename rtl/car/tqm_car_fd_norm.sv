@@ -8,13 +8,15 @@ module tqm_car_fd_norm
 #(
     localparam int unsigned Digits = (DataW + 1) / 2
 ) (
-    input  logic                      clk,
-    input  cplx_t                     y,
-    input  logic  [  Digits-1:0][2:0] gain_digits,
-    input  logic  [FdShiftW-1:0]      shift,
-    output cplx_t                     u_q,
-    output logic  [  Digits-1:0][2:0] u_i_digits_q,
-    output logic  [  Digits-1:0][2:0] u_q_digits_q
+    input  logic                            clk,
+    input  cplx_t                           y,
+    input  logic        [  Digits-1:0][2:0] gain_digits,
+    input  logic        [FdShiftW-1:0]      shift,
+    output cplx_t                           u_q,
+    output logic        [  Digits-1:0][2:0] u_i_digits_q,
+    output logic        [  Digits-1:0][2:0] u_q_digits_q,
+    output logic signed [   DataW-1:0]      u_i_copy_q,
+    output logic        [  Digits-1:0][2:0] u_q_digits_copy_q
 );
 
   localparam int unsigned WideW = 34;
@@ -163,10 +165,17 @@ module tqm_car_fd_norm
       .digits(u_q_digits)
   );
 
+  // The block is kept, because synthesis would join the odd bits of u with
+  // the signs of its digits, and one flop would then drive both an operand and
+  // a whole row of partial products.
+  (* keep *)
   always_ff @(posedge clk) begin
-    u_q          <= u;
-    u_i_digits_q <= u_i_digits;
-    u_q_digits_q <= u_q_digits;
+    u_q               <= u;
+    u_i_digits_q      <= u_i_digits;
+    u_q_digits_q      <= u_q_digits;
+    // Copies for the second product of u
+    u_i_copy_q        <= u.i;
+    u_q_digits_copy_q <= u_q_digits;
   end
 
 endmodule
