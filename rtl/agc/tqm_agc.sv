@@ -529,6 +529,10 @@ module tqm_agc
       .digits(gain_digits)
   );
 
+  // The block is kept, because synthesis would join the signs of the digits
+  // with the equal bits of gain_q[3], and those flops would then drive the
+  // rows of all four products besides their own loads.
+  (* keep *)
   always_ff @(posedge clk) begin
     if (live_q[TAgcCtx+4*3]) begin
       gain_digits_q <= gain_digits;
