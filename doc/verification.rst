@@ -291,6 +291,28 @@ Fs = 20 Msps, 256-QAM channels at 31.4 dB Es/N0, and the rates 5.056941 and
      - 60,000
      - one echo preset each (``cablelabs1``, ``cablelabs2``, ``cablelabs3``,
        ``strong_reflection``, ``micro_ensemble``)
+   * - ``refl_lock``
+     - 16-QAM at 24 dB and 64-QAM at 26 dB, 1 to 7 MBd (the 1 MBd channels at
+       Fs/Rs 4 and 2.86, presented at 20 Msps), without carrier offset
+     - 16,000
+     - a 600 ns echo at -13 dB and 90, 120, 240 or 270 degrees, true lock
+       through the band-edge check
+   * - ``refl_lock1``
+     - 16-QAM at 1 MBd, Fs/Rs 4 presented at 20 Msps, 24 dB, without
+       carrier offset
+     - 10,000
+     - the same echo at +90 degrees
+   * - ``short_echo``
+     - 16-QAM at 7 MBd and 24 dB, without carrier offset
+     - 20,000
+     - an echo of half a symbol (71 ns) at -8 dB and ±90 degrees or at
+       -10 dB and +90 degrees, two channels each
+   * - ``band_low``
+     - 16-QAM at 7 MBd, 25 dB and roll-off 0.25, at ±14 and ±15 % of Rs
+       (quarter-turn locks with the offload off) and at 0 and ±10 %, each at
+       -33 and -40 dBFS
+     - 40,000
+     - band-edge check near the lowest level that the gain control takes
 
 The bursts of the ``impulse`` case clip the input, as a real converter would,
 and the clipped rails are counted in ``ch<c>.txt``.
@@ -369,7 +391,12 @@ the Frequency Detector section of the recovery chapter, taken from
 ``dv/stim/tqm_fd_fixed.py``. ``--aid-shift`` sets the aid shift of each
 constellation, and ``--rate-shift`` and ``--track-rate-shift`` add a
 frequency-rate term to the aid, which feeds the coarse mixer. The rate term
-is a study option and is not part of the specification.
+is a study option and is not part of the specification. ``--no-sweep`` holds
+the sweep at position 0 without dwell expiry, and ``--no-offload`` keeps the
+loop frequency out of the coarse mixer, as the band-edge tests program the
+design. At every lock decision the receiver prints the angle of the
+band-edge correlation over pi, the fine frequency in cycles per symbol and
+the size of the correlation against the long power average.
 
 3.2 Measurements
 ----------------
@@ -676,21 +703,22 @@ DROPS accounts for exactly the missing beats. OVERFLOWS must read zero,
 because the model keeps every sample.
 
 Each run starts with a reset of random length, with random input and ready
-values, and every port must stay inactive in reset. In the last cycle of
-reset (the one that ends at the first edge with ``rst_n`` high) no output may
-be high, and a beat offered there must not be taken. In the first cycle after
-reset the harness sets up an APB read of ID, presents an input beat for a
-disabled channel and holds the output ready. ``s_axis_tready`` and ``pready``
-must be high, the beat must be taken, the output must be idle, and the read
-must complete in the next cycle. The reset in mid-traffic of ``reset_mid``
-instead starts the read so that its access phase meets the last cycle of
-reset, and the read must then complete after one wait state. DIS_COUNT must
-read 1 afterwards, and every shadow word must read the reset value of the
-Interface Specification. The channels are configured through the shadow
-words, which are read back. Writes of unsupported QAM codes, with a partial
-strobe, to ID, to an unmapped address and to the snapshot window must end
-with ``pslverr`` and change nothing. The channels are then enabled, and each
-channel's first sample follows the clearing of CH_RESTART.
+values, and every port must stay inactive in every cycle in reset, the first
+included. In the last cycle of reset (the one that ends at the first edge with
+``rst_n`` high) no output may be high, and a beat offered there must not be
+taken. In the first cycle after reset the harness sets up an APB read of ID,
+presents an input beat for a disabled channel and holds the output ready.
+``s_axis_tready`` and ``pready`` must be high, the beat must be taken, the
+output must be idle, and the read must complete in the next cycle. The reset
+in mid-traffic of ``reset_mid`` instead starts the read so that its access
+phase meets the last cycle of reset, and the read must then complete after one
+wait state. DIS_COUNT must read 1 afterwards, and every shadow word must read
+the reset value of the Interface Specification. The channels are configured
+through the shadow words, which are read back. Writes of unsupported QAM
+codes, with a partial strobe, to ID, to an unmapped address and to the
+snapshot window must end with ``pslverr`` and change nothing. The channels are
+then enabled, and each channel's first sample follows the clearing of
+CH_RESTART.
 
 The directed tests run under ``--scenario NAME`` and drive the APB port from
 a script. A restart, an enable or a reconfiguration in mid-traffic starts a
@@ -804,8 +832,13 @@ disable        default       channel 10 of ``full_rate16`` disabled for 30,000
 snapshot       default       capture of channel 2 of ``meet``
 ``snapshot``   no snapshot   zero reads in the build without the snapshot port
 ``_nosnap``
+``snap_``      default       16 captures of channel 11 of ``meet``, each with
+``status``                   SNAP_STATUS read back to back from START to DONE
 irq            default       LOCK, OUT_DROP, IN_OVERFLOW, IRQ_SET, W1C and the
                              level of ``irq``
+``reset_``     default       11 resets with ``irq`` high, idle and in
+``access``                   mid-traffic, with the output ready or stalled,
+                             and a write held through the reset
 =============  ============  ==================================================
 
 A read of IRQ_SET, which is write-only, must end with ``pslverr`` and read
@@ -834,28 +867,76 @@ The port cannot tell a lost event in the clear cycle from one more cycle of
 counter latency, so this check and the one of a cause set in the cycle of its
 W1C are weaker than the rule.
 
+In ``snap_status`` channels 2, 5 and 11 of ``meet`` run, and channel 11 is
+captured 16 times. Every read of SNAP_STATUS from START until the capture ends
+must show exactly one of BUSY and DONE, the first read BUSY, with a count that
+never falls, and the read that shows DONE must show a count of 32. The reads
+follow each other without an idle cycle, one every two cycles, so a status
+that lasts a single cycle is seen by about half of the captures. The first
+read of each capture therefore starts at a random parity.
+
+Every round of ``reset_access`` sets IRQ_ENABLE and IRQ_SET to 0x004, so that
+``irq`` is high, and then resets the block. In the stalled rounds the output
+ready is held low until a beat is held. It stays low through a reset that
+meets a write, and toggles at random in the other resets, as in every reset of
+the harness. A held write of IRQ_ENABLE = 0x30F has its setup phase in the
+cycle before reset (reset in the access phase) or in the first cycle in reset
+(reset in the setup phase). The master ends the access phase at the first
+``pready``, in reset or not. In every cycle in reset, the first included, the
+four outputs that the Interface Specification names must be low, and they must
+also be low in the last cycle of reset. The held write must complete without
+``pslverr`` in the first cycle after reset, and IRQ_ENABLE must then read
+0x30F. After the other resets IRQ_ENABLE must read 0, and IRQ_STATUS and
+``irq`` must be 0 after every round. The rounds are listed below.
+
+=====  =======  =======  =====================================  ======
+Round  Traffic  Output   Access                                 Reset
+                                                                cycles
+=====  =======  =======  =====================================  ======
+0      idle     ready    write, reset in the access phase       3
+1      idle     ready    write, reset in the setup phase        3
+2      idle     ready    read of ID set up in the first cycle   2
+                         after reset
+3      running  ready    write, reset in the access phase       3
+4      running  stalled  write, reset in the access phase       3
+5      running  ready    write, reset in the setup phase        1
+6      running  stalled  write, reset in the setup phase        2
+7      running  stalled  read of ID set up in the first cycle   1
+                         after reset
+8      running  stalled  read of ID set up in the last cycle    3
+                         with ``rst_n`` low
+9      running  stalled  write, reset in the access phase       1
+10     running  ready    read of ID set up in the last cycle    1
+                         with ``rst_n`` low
+=====  =======  =======  =====================================  ======
+
 A test run with ``--measure`` is started by ``dv/harness/tqm_report.py``,
 which passes the harness output on and then checks the targets. The MER must
 lie within 0.5 dB of the floating-point receiver on the same channels, and the
 SER of all channels together must agree with theory within 1 dB of
 implementation loss at 99 % confidence. Every channel of a measure test must
-reach LOCKED within the bound that ``--lock-within`` gives, 10,000 symbols at
-present for every constellation, and a channel that never locks fails the test
-instead of leaving the average. The report prints the lock time of each channel
+reach LOCKED within the bound that ``--lock-within`` gives, the lock time
+bound of its constellation in the sequencer chapter (8,192 to 16,384
+symbols), and a channel that never locks fails the test instead of leaving
+the average. The report prints the lock time of each channel
 and, for each mode, the implementation loss (the Es/N0 at which theory gives
 the measured SER, less the Es/N0 of the case) beside the 1 dB allowance. A missed target is printed as a line
 beginning with ``TARGET MISSED`` and fails the test, even when every beat
-matched the model.
+matched the model. A channel for which the floating-point receiver gives no
+MER is printed as a ``FAILURE`` line, because its target cannot be judged.
 
-Group ``known`` holds the CI tests that fail on a listed design or target
-issue. They run as the others, but their verdict is written as
-``xfail NAME`` or ``xpass NAME`` to ``known.txt`` in the test folder instead of
-the results file, so that neither fails ``make test``. A test is placed in
-this group only when its scoreboard passes and a target listed below is
-missed, or when a directed test finds a design issue, never to hide a
-harness fault. The tests of the group are listed below with the target
-that each missed on the design of this revision. Every one of them matched
-the model beat for beat.
+Group ``known`` holds the CI tests that miss a listed target. They run as
+the others. The harness and the report exit with status 3 when every
+failure of a run is a missed target, and a test of the group then records
+``xfail NAME`` in ``known.txt`` in the test folder. A test of the group that
+passes records ``xpass NAME`` there, and neither verdict fails ``make test``.
+Every other outcome of a known test (a build error, a mismatch, an error, a
+failed assertion, a target that cannot be judged, a crash or a time-out) is
+written to the results file and fails ``make test`` as for any other test.
+A test is placed in this group only when its scoreboard passes and a target
+listed below is missed, never to hide a harness fault. The tests of the
+group are listed below with the target that each missed on the design of
+this revision. Every one of them matched the model beat for beat.
 
 ================  ==============================================================
 Test              Target missed
@@ -925,10 +1006,10 @@ ser256_ci         16 / 16   11,265             625 / 235,282       2.66e-3    0.
 ================  ========  =================  ==================  =========  ========
 
 The loss is the implementation loss against theory, which the SER check
-allows up to 1 dB. On ``mer256_ci`` channel 0 (7 MBd) locked after 3,073
-symbols and read 30.56 dB in the MER register and 30.45 dB from the soft
-outputs over 4,999 beats, against 30.96 dB of the floating-point receiver,
-so the test misses its target by 0.01 dB and is in group known.
+allows up to 1 dB. On ``mer256_ci`` channel 0 (7 MBd) read 30.86 dB in the
+MER register and 30.77 dB from the soft outputs over 4,999 beats, against
+31.15 dB of the floating-point receiver, so the test meets its target and
+runs in group ci.
 
 ``make model-long`` runs the long recovery cases on the model alone, with
 the sweep on for the pull-in and echo cases and off for ``pullin_cross``. The model matches the design beat for
@@ -951,6 +1032,15 @@ right, and every other report with the quarter turn of the decisions before
 and after it. ``make jump-study`` replays the phase-jump rule of the
 Datapath Specification on traces of the floating-point receiver over the
 same cases.
+
+``make model-band`` runs the band-edge cases on the model alone and prints
+the lock history of every channel: ``band_edge`` and ``band_low`` with the
+offload off, ``refl_lock1``, ``refl_lock``, ``short_echo`` and
+``band_edge18``. The target prints the histories and judges none of them.
+The tests of Section 5.6 hold the quarter-turn channels and ``band_edge18``
+to no LOCKED beat, and the true locks to LOCKED without COLD. At the low
+levels of ``band_low`` a quarter-turn channel can stay in ACQUIRE for the
+whole run, and such a channel does not exercise the check.
 
 4.6 Echo Channels
 -----------------
@@ -1160,15 +1250,22 @@ design and from the counters read at the end, after every beat and counter has
 been matched with the model. The model therefore predicts each outcome bit for
 bit, while the target itself is checked on the design. Event times of a case
 are given in transmitted symbols and are moved to beat indices by the lag of
-the symbol alignment. The options are listed below, and each failure is
-printed as a line beginning with ``TARGET MISSED``.
+the symbol alignment. The options are listed below, and each missed target
+is printed as a line beginning with ``TARGET MISSED``. A target that the
+harness cannot judge is printed as a ``FAILURE`` line and fails the test as
+a harness fault. These are an event beyond the beats of the run, a
+held-state check that saw no frozen slot, a counter that was not read, a
+malformed rule, a MER pair that names a channel that did not run, and state
+polls 32 cycles or more apart.
 
 =========================  ====================================================
 Option                     Check on every channel of the run
 =========================  ====================================================
 ``--lock-within N``        first LOCKED beat at most N symbols after the start,
                            ``--lock-bound C=N`` sets the bound of channel C
-``--never-lock``           no LOCKED beat in the whole run
+``--never-lock``           no LOCKED beat in the whole run,
+                           ``--never-lock-channel C`` sets this for channel C
+                           alone
 ``--stay-locked``          no beat out of lock after the first LOCKED beat
 ``--loss-within N``        LOCKED 16 beats before each dropout, and LOCKED
                            clear at most N symbols after its start
@@ -1190,7 +1287,9 @@ Option                     Check on every channel of the run
                            alarm)
 ``--count NAME:MIN:MAX``   the counter NAME (WARM, COLD, DIVERGE, PHASE_JUMP,
                            IMPULSE, LOCKS, LOCK_LOSS) from MIN to MAX, either
-                           of which may be left empty
+                           of which may be left empty. ``--channel-count
+                           C=NAME:MIN:MAX`` replaces the rule of that name on
+                           channel C, or sets it there alone
 ``--mer-pair C=R``         MER of channel C from the soft outputs after the
                            settling count at most ``--max-mer-cost`` below that
                            of channel R
@@ -1203,8 +1302,10 @@ Option                     Check on every channel of the run
                            divergence, from the same trace
 =========================  ====================================================
 
+A channel rule that names a channel the run does not hold misses its target.
+
 The held-state check reads the model after every symbol. The gain, long
-power average, band-edge powers, timing integrator, carrier slope and its
+power average, band-edge correlation, timing integrator, carrier slope and its
 averages, frequency and jump detector state, CMA cost and short error
 average must not move in a frozen slot. The FFE and DFE taps may take the
 update of the last unfrozen symbol in the first frozen slot of a run, and
@@ -1238,7 +1339,7 @@ second, and the full lengths are in group ``long``.
 =================  =====  ==================================================
 Test               Group  Case and target
 =================  =====  ==================================================
-pullin_ci          known  ``pullin_ci``, 64- and 256-QAM at 7 MBd from -4 to
+pullin_ci          ci     ``pullin_ci``, 64- and 256-QAM at 7 MBd from -4 to
                           +5 % of Rs, LOCKED within 100,000 symbols over a
                           run of 50,000
 pullin5            long   ``pullin5``, ±2.5 and ±5 %, 1 and 7 MBd, LOCKED
@@ -1317,8 +1418,24 @@ band_edge_ci       ci     ``band_edge`` channels 0 to 3, 16-QAM at ±14 % and
                           counted
 band_pass_ci       ci     ``band_edge`` channels 4 to 6, the same at +2 % and
                           ±10 %, LOCKED within the run and no COLD
+band_low_ci        ci     ``band_low``, the four quarter-turn channels of
+                          ``band_edge`` and true locks at 0 and ±10 %, each
+                          at -33 and -40 dBFS, with the sweep at position 0
+                          and the offload off, the quarter-turn channels
+                          never LOCKED, the true locks LOCKED within the
+                          40,000-symbol run and no COLD
 band_edge18        long   ``band_edge18``, 16-QAM at +18 % with the sweep at
                           position 0, 1 and 7 MBd, never LOCKED
+refl_lock1_ci      ci     ``refl_lock1``, 16-QAM at 1 MBd under a 600 ns echo
+                          at -13 dB and +90 degrees with the sweep off,
+                          LOCKED within 8,192 symbols and no COLD
+refl_lock_ci       ci     ``refl_lock``, 16- and 64-QAM from 1 to 7 MBd under
+                          the same echo at 90, 120, 240 and 270 degrees,
+                          LOCKED within the lock time bound of the
+                          constellation and no COLD
+short_echo_ci      ci     ``short_echo``, 16-QAM at 7 MBd under a half-symbol
+                          echo at -8 or -10 dB, LOCKED within 8,192 symbols
+                          and no COLD
 false_lock         long   ``false_lock``, 16-QAM at +18 % with the sweep on,
                           LOCKED within 400,000 symbols after at least one COLD
 diverge_ci         ci     ``diverge``, every step shift 0, DIVERGE and COLD
@@ -1910,7 +2027,7 @@ lint        three builds in Verilator and slang, every file in Verible, every
             document
 test        8 unit testbenches in Verilator and in the simulator, and 3
             top-level simulators, all Verilator builds with coverage, then
-            every unit run, 29 top-level tests of group ``ci`` and 9 of group
+            every unit run and every top-level test of groups ``ci`` and
             ``known``
 elab        three builds in synthesis lint
 formal      22 proof tasks, 11 groups at two and at three channels
@@ -1924,10 +2041,11 @@ the 3 top-level simulators again with coverage and ran the 29 top-level tests
 and the 8 unit runs a second time, and the formal step proved every property
 at two channels in one task. A mutant row still needs a build of its own,
 because its RTL differs. The two band-edge tests, which run the whole
-60,000-symbol case, and the known tests are the longest of the top-level set,
-so they start first. In the run of Section 7.3 the band-edge tests took about
-510 s each, started among the last and ran until 30 s before the end of the
-step.
+60,000-symbol case, ``band_low_ci`` with its 40,000 symbols and the known
+tests are the longest of the top-level set, so they start first. In the run
+of Section 7.3, which did not hold ``band_low_ci``, the two band-edge tests
+took about 510 s each, started among the last and ran until 30 s before the
+end of the step.
 
 8.2 Build Settings
 ------------------

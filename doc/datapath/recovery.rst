@@ -190,8 +190,10 @@ while C < K_f, and without the F term from then on. The aid shift a_f is
 10 for 16- and 64-QAM and 11 for 256-QAM. An integrator in cycles per
 symbol at 2^-32 then moves by df 2^-a_f per symbol, a time constant of
 1,024 or 2,048 symbols against the 16-symbol average of F, so the aid is
-stable and pulls in the offset of up to 2% of the symbol rate that the
-sweep leaves well within the dwell of a position.
+stable. C passes K_f at offsets below about 1/19 of the symbol rate as soon
+as the equalizer has formed the fourth-power line, so at the offset of up
+to 2% of the symbol rate that the sweep leaves, the aid acts only while the
+line forms and the carrier loop must pull in the rest on its own.
 
 The aid is withheld near lock because the detector is a poor fine
 estimator. With the aid closed on a clean 256-QAM signal at 31.4 dB, the
@@ -263,7 +265,8 @@ step s = ``cfg.sweep.step`` and
 so the positions visit 0, +s, -s, +2s, -2s and so on. A pass ends at the last
 position whose offset magnitude does not exceed the range R =
 ``cfg.sweep.range``, or at p = 31, and the next pass starts again at p = 0.
-With s = 0, or R < s, the sweep stays at position 0.
+With s = 0 every position has offset 0, and with R < s the sweep stays at
+position 0.
 
 The sweep fields are used in cycles per symbol, not in the units of the
 shared package. The following table gives their units.
@@ -358,10 +361,11 @@ that of the channel's previous symbol.
 Default Sweep
 ^^^^^^^^^^^^^
 
-The detector with its frequency aid pulls in an offset of 2% of the symbol
-rate from any position, so the step is 4% of the symbol rate and the range
-16%, and the positions 0, +-4, +-8, +-12 and +-16% leave at most 2% for the
-aid at any offset within +-18%. The following table gives the defaults.
+The step is 4% of the symbol rate and the range 16%, so the positions at
+0, +-4, +-8, +-12 and +-16% leave at most 2% of the symbol rate at any
+offset within +-18%. The frequency aid ends before it has pulled in that residual
+(see Frequency Aid), so the carrier loop must pull in up to 2% on its own.
+The following table gives the defaults.
 
 ==========  ============  ==================================================
 Field       Default       Value
@@ -375,16 +379,22 @@ The dwell count leaves a position after 8,192 symbols of ACQUIRE without
 ``fd_lock`` and after 16,384 symbols with it, so ACQUIRE lasts at most
 16,384 symbols at a position. A failed position costs at most that, plus a
 TRACK timeout of 8,192 symbols and the COLD slot, 24,577 symbols in all (a
-position left by dwell expiry costs at most 16,385). At
-the right position the hand-over comes within the same 16,384 symbols, and
-TRACK reaches LOCKED within its timeout. The worst cases are:
+position left by dwell expiry costs at most 16,385). A right position is
+one from which the carrier loop pulls in the residual offset. There the
+hand-over comes within the same 16,384 symbols, and TRACK reaches LOCKED
+within its timeout. The worst cases are:
 
-* \|offset\| <= 5%: the right position is one of the first three (0, +4,
-  -4%), so 2 x 24,577 + 16,384 + 8,192 = 73,730 symbols, within 100,000.
-* \|offset\| <= 18%: the right position is at most the ninth, so
+* \|offset\| <= 5%, with a right position among the first three (0, +4,
+  -4%): 2 x 24,577 + 16,384 + 8,192 = 73,730 symbols, within 100,000.
+* \|offset\| <= 18%, with a right position among the first nine:
   8 x 24,577 + 16,384 + 8,192 = 221,192 symbols, within 400,000.
 
 A skip bit only shortens a later pass, so neither bound depends on it.
+The loop on its own pulls in about 1% of the symbol rate at 32-QAM and
+0.25% at 128-QAM, and at 256-QAM it misses part of the channels at +-2.5%
+and +-5% (Pull-in Results in the verification plan). An offset beyond the
+loop's pull-in from every position has no right position, and no lock time
+bound holds for it.
 
 Phase-Jump Detector
 ~~~~~~~~~~~~~~~~~~~
@@ -905,38 +915,83 @@ Band-Edge Check
 
 At 16-QAM a carrier offset of +18% can read as -7% plus a quarter turn per
 symbol. The fourth-power detector and the slicer cannot tell such a lock from
-a true one, but the matched filter can, because the quarter turn is not
-removed ahead of it. The gain control forms, from the interpolator pair
-(z_mid, z_on) of every symbol that is not frozen,
+a true one, but the signal ahead of the matched filter can, because the
+quarter turn is not removed there. Ahead of the matched filter the signal is
+offset by the part of the loop frequency that the offload has not yet moved
+to the coarse mixer. That part is the fine frequency I1 (``met.car_freq``) at
+a true lock and I1 +- 1/4 at a quarter-turn lock.
 
-  Bhi' = Bhi + asr(usat(rnd(mag2(z_on + j z_mid), 8), 24) - Bhi, 8)
+The symbol-rate cyclic component of the signal lies only where its two band
+edges overlap, in a band of width alpha Rs centred on the carrier. Its
+correlation at a lag of tau turns by 2 pi fa tau / T, where fa is the
+spectral offset of the signal in cycles per symbol. An estimate from samples
+at T/2 is scaled by the cosine of the timing phase at the centre of each lag
+product.
 
-  Blo' = Blo + asr(usat(rnd(mag2(z_on - j z_mid), 8), 24) - Blo, 8)
+The check rests on the delay of the matched filter. Every bank has 24
+symmetric taps at T/2 and delays the signal by 11.5 half-symbols, so once the
+timing loop has locked on the matched-filter output, the interpolator samples
+z_on and z_mid sit a quarter symbol either side of the pulse peaks. A product
+of even lag, centred on a sample, vanishes there. A product of lag T/2,
+centred between two samples, is at full strength, with a sign fixed by that
+geometry. With a delay of a whole number of symbols the lag-T/2 products
+would vanish instead.
 
-as two unsigned 24-bit context fields (0 on init), and reports them as
-``met.band_hi`` and ``met.band_lo``. z_on + j z_mid passes +Rs/2 and rejects
--Rs/2, and z_on - j z_mid the reverse. Both averages stay within 24 bits
-because their inputs do.
+The gain control therefore measures the lag-T/2 correlation as the average Q
+of c = m conj(o') - o conj(m), as its Band-Edge Correlation section defines
+(``met.band_corr``). The product m conj(o') is centred on a pulse peak and
+o conj(m) midway between two, so their difference adds both in phase. The
+angle of Q is pi fa, which is pi I1 at a true lock and lies a quarter of pi
+(45 degrees) away at a quarter-turn lock.
 
-For a spectrum of width Rs offset by d cycles per symbol, (Bhi - Blo) /
-(Bhi + Blo) = (2 / pi) sin(pi d), which is close to 2 d. Ahead of the matched
-filter the signal is offset by the part of the loop frequency that the
-offload has not yet moved to the coarse mixer. That part is the fine
-frequency I1 (``met.car_freq``) at a true lock and I1 +- 1/4 at a
-quarter-turn lock. From the metrics of the symbol the sequencer forms
+From the metrics of the symbol the sequencer rounds pi I1 to 1/64 of a turn,
 
-  D = Bhi' - Blo',   S = Bhi' + Blo',   f = asr(I1, 16)
+  k = asr(I1 + 2^26, 27)   (-16 to 16)
 
-  T = asr(f asr(S, 10), 5)
+with I1 in two's complement at 2^-32 cycles per symbol and the sum formed
+exactly in 33 bits. It takes C = round(256 cos(2 pi k / 64)) and
+S = round(256 sin(2 pi k / 64)), and turns Q back by k/64 of a turn, exactly
+in 42 bits:
 
-so that T is close to 2 f S with f in cycles per symbol, and
+  Vi = Q.i C + Q.q S,   Vq = Q.q C - Q.i S
 
-  ``band`` = (4 \|D - T\| <= S)
+  ``band`` = (256 \|Vq\| <= 106 Vi)
+
+``band`` is set when Q turned back lies within 22.5 degrees of the positive
+real axis (106/256 is tan 22.5 degrees to 0.04%). Q = 0 sets it, and any
+other Q with Vi <= 0 clears it. The following table gives C and S for k from
+0 to 16. For negative k, C(k) = C(-k) and S(k) = -S(-k).
+
+=====  ====  ====  =====  ====  ====  =====  ====  ====
+k      C     S     k      C     S     k      C     S
+=====  ====  ====  =====  ====  ====  =====  ====  ====
+0      256   0     6      213   142   12     98    237
+1      255   25    7      198   162   13     74    245
+2      251   50    8      181   181   14     50    251
+3      245   74    9      162   198   15     25    255
+4      237   98    10     142   213   16     0     256
+5      226   121   11     121   226
+=====  ====  ====  =====  ====  ====  =====  ====  ====
+
+A true lock leaves Q turned back near the positive real axis, and a
+quarter-turn lock leaves it 45 degrees away, 22.5 degrees outside the window.
+The rounding of k moves the window by at most 1/128 of a turn.
+
+An echo scales the correlation but hardly turns it, so an echo channel at a
+true lock passes. A check on the power imbalance of the two band edges
+cannot serve, because an echo within about a symbol of the main path tilts
+the spectrum, and the imbalance then reads as a carrier offset. Under the
+-13 dBc reflection of "Performance of a 256-QAM Demodulator/Equalizer in a
+Cable Environment" (Table 3-5, 600 ns) and under a -8 dB half-symbol echo
+such a check sent true locks to COLD, some for good. Its relative imbalance,
+less the part expected from the fine frequency, read 0.34 to 0.45 on the
+quarter-turn locks of the table below and 0.23 to 0.40 on echo channels at
+zero offset, so no limit on it separates the two.
 
 The sequencer keeps ``band`` in its context (0 on init), and the decision of
-the channel's next symbol uses it. The product does not fit between the
-metrics at TMet and the decision, and the averages move by at most 1/256 per
-symbol, so the delay of one symbol costs nothing. TRACK and WARM go to
+the channel's next symbol uses it. The rotation does not fit between the
+metrics at TMet and the decision, and Q moves by 1/256 of its distance to r
+per symbol, so the delay of one symbol costs nothing. TRACK and WARM go to
 LOCKED only with ``band`` set. When the full lock condition of either state
 holds with ``band`` clear, the next state is COLD.
 
@@ -949,11 +1004,17 @@ Offset                     Roll-off  Offload   Result
 +18%                       0.18      on, off   stays in ACQUIRE near 11 dB
 +13% to +17%               0.18      on, off   stays in ACQUIRE near 11 dB
 +13% to +16%, -14%, -15%   0.25      on        stays in ACQUIRE near 11 dB
-+13% to +16%, -14%, -15%   0.25      off       quarter-turn lock at 20 to 23 dB,
-                                               \|D - T\| / S from 0.34 to 0.45
-+2% and +-10%              0.25      off       true lock, \|D - T\| / S at most
-                                               0.10
++13% to +16%, -14%, -15%   0.25      off       quarter-turn lock at 20 to 23 dB
++2% and +-10%              0.25      off       true lock
 =========================  ========  ========  ==================================
+
+The floating-point receiver, run with the sweep off and, for the cases of
+the table, the offload off, logs angle(Q) / pi - I1 at every lock decision.
+It lay between -0.017 and +0.017 cycles per symbol at every decision of the
+true locks of the table, of the echo cases of the true-lock tests (the
+-13 dBc reflection at four phases, 16- and 64-QAM from 1 to 7 MBd, and the
+half-symbol echoes), and of a flat channel, and between 0.236 and 0.264 at
+the 28 decisions on the quarter-turn locks, against the window of +-0.125.
 
 With the offload on, the quarter-turn lock moves into the coarse mixer, and
 the spectrum then lies Rs/4 off the matched filter. A linear equalizer of
@@ -961,9 +1022,7 @@ any length is bounded near 11 dB there at a roll-off of 0.18, and the timing
 detector loses the pair of band edges that it works on, so the channel never
 reaches the hand-over. With the offload off (``offload_shift`` = 31, the
 reset value), the matched filter sees the same spectrum for both locks, and
-only the fine frequency tells them apart. A check of \|D\| against S / 4
-alone read 0.12 to 0.24 on the quarter-turn locks of the table and let every
-one of them reach LOCKED.
+only the fine frequency tells them apart.
 
 Interfaces
 ~~~~~~~~~~
@@ -1004,8 +1063,8 @@ Port                 Direction  Type                           Block
 
 The sequencer rules need the following additions outside these blocks: a
 ``reseed`` bit of ``mode_t`` for the gain control, a ``fine`` bit of
-``mode_t`` for the equalizer step, the ``band_hi`` and ``band_lo`` fields
-of the metric interface, and the context fields ``div``, ``frozen`` and
-``band`` of the sequencer, ``bhi`` and ``blo`` of the gain control, and
+``mode_t`` for the equalizer step, the ``band_corr`` field of the metric
+interface, and the context fields ``div``, ``frozen`` and ``band`` of the
+sequencer, ``prev_on`` and ``corr`` of the gain control, and
 ``slope``, ``slope_avg1`` and ``slope_avg2`` of the carrier loop. The
 sequencer field ``below`` is no longer used.

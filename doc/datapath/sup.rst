@@ -62,7 +62,7 @@ Transitions
 The decision uses ``cfg.lock``, ``gate.impulse``, ``gate.loss`` and
 ``gate.freeze`` of the slot (``TGate``), ``met.err_short``,
 ``met.mer_db``, ``met.mer_new``, ``met.fd_lock``, ``met.sweep_expired``,
-``met.tap_energy``, ``met.cma_cost``, ``met.band_hi``, ``met.band_lo`` and
+``met.tap_energy``, ``met.cma_cost``, ``met.band_corr`` and
 ``met.car_freq`` (``TMet``), ``mode.saved_valid`` of the channel, and the
 channel's bit of ``csr.enable`` sampled at ``TSupWr``. ``band`` is the
 context bit of the Band-Edge Check in the Recovery chapter, formed from the
@@ -70,11 +70,12 @@ metrics of the channel's previous symbol.
 
 A symbol is frozen when ``gate.freeze`` of its slot is high. The new count
 is t = ``timer`` + 1, saturated at 2^24 - 1, on a symbol that is not frozen,
-and t = ``timer`` on a frozen one. Every test of a count uses t. All comparisons are unsigned. A window is a symbol with
-``mer_new`` set, and a window reaches the lock MER when ``mer_db`` >=
-``lock_mer``. The following table gives the exits of each state s in
-order of precedence. The first row that holds gives the next state s', and
-a state without such a row is kept.
+and t = ``timer`` on a frozen one. Every test of a count uses t. All
+comparisons are unsigned, but ``lock_mer`` - 768 is a signed difference. A
+window is a symbol with ``mer_new`` set, and a window reaches the lock MER
+when ``mer_db`` >= ``lock_mer``. The following table gives the exits of
+each state s in order of precedence. The first row that holds gives the
+next state s', and a state without such a row is kept.
 
 =======  ===============================================================  =======
 s        Condition                                                        s'
@@ -156,10 +157,10 @@ The unit writes for the next symbol of the channel:
   after every loss of lock carries FIRST
 
 A ``restart`` pulse of the mode interface sets the channel's mode flops to
-the modes of ACQUIRE, with ``freeze``, ``save`` and ``first`` clear. The
-context store runs a restart only when the channel is out of flight, and
-the next slot of the channel carries ``init``. After reset every channel
-holds the modes of OFF.
+the modes of ACQUIRE, with ``freeze``, ``reseed``, ``save``, ``restore``
+and ``first`` clear. The context store runs a restart only when the channel
+is out of flight, and the next slot of the channel carries ``init``. After
+reset every channel holds the modes of OFF.
 
 Status and Events
 ~~~~~~~~~~~~~~~~~
@@ -234,15 +235,15 @@ Lock Time Bound
 
 On plain AWGN at zero carrier offset, at the Es/N0 of the SER tests and
 within 400 ppm of the nominal symbol rate, the first sweep position is the
-right one. A channel then reaches LOCKED in its first attempt, so the lock
-time from a cold start is the ACQUIRE time up to the hand-over plus the
-TRACK time up to the first window at the lock MER. The ACQUIRE time is
-bounded by the 2,048-symbol minimum and, at 16-, 64- and 256-QAM, by the
-frequency detector's lock run. The following table
-gives the bound for each constellation, counted in symbols from the
-channel's first symbol in ACQUIRE to the first symbol with the state
-LOCKED. At 32- and 128-QAM the hand-over does not wait for the detector,
-so their bounds follow from the same terms as those of 16- and 64-QAM.
+right one. A lock in the first attempt then takes the ACQUIRE time up to
+the hand-over plus the TRACK time up to the first window at the lock MER.
+The ACQUIRE time is bounded by the 2,048-symbol minimum and, at 16-, 64- and
+256-QAM, by the frequency detector's lock run. The following table gives
+the bound of a lock in the first attempt for each constellation, counted in
+symbols from the channel's first symbol in ACQUIRE to the first symbol with
+the state LOCKED. At 32- and 128-QAM the hand-over does not wait for the
+detector, so their bounds follow from the same terms as those of 16- and
+64-QAM.
 
 =========  ====  ================
 Code       M     Lock time bound
@@ -253,6 +254,13 @@ Code       M     Lock time bound
 3          128   12,288
 4          256   16,384
 =========  ====  ================
+
+A channel that enters TRACK with an unconverged output can instead settle
+in the false decision-directed equilibrium of the Transitions section. It
+then falls back to ACQUIRE at the first window with t >= 3072 (t >= 4096 at
+256-QAM) and starts a new attempt, so each fall-back adds the ACQUIRE time
+of the failed attempt and less than 4,096 symbols of TRACK (5,120 at
+256-QAM) to the lock time.
 
 Every constellation uses ``track_timeout`` = 32 (8,192 symbols),
 ``hangover`` = 48 symbols, which covers the matched filter, the FFE and
@@ -288,10 +296,12 @@ Cycle   Step
 ======  ================================================================
 41      context data, reset values on ``init``
 45      slicer result captured
-48      metrics captured, D and S of the band-edge check, f recoded
-49      threshold comparisons, f asr(S, 10) in carry-save form
-50      next state and counts, f asr(S, 10) summed
-51      D - T
-52      output beat, ``band`` for the context write
+48      metrics captured, k of the band-edge check, C and S recoded
+49      threshold comparisons, the four products of Vi and Vq in carry-save
+        form
+50      next state and counts, products of Vi and of Vq compressed
+51      Vi and Vq summed
+52      output beat, 106 Vi - 256 Vq and 106 Vi + 256 Vq in carry-save form
+53      signs of both sides, ``band`` for the context write
 54      mode flops, status, events and context write
 ======  ================================================================

@@ -25,8 +25,7 @@ module tqm_sup_chk
     input logic                     wr_valid,
     input logic       [SupCtxW-1:0] wr_data,
     input logic                     met_valid,
-    input logic       [       23:0] band_hi,
-    input logic       [       23:0] band_lo,
+    input corr_t                    band_corr,
     input logic       [       31:0] car_freq,
     input mode_t      [  NumCh-1:0] mode,
     input logic       [  NumCh-1:0] save,
@@ -78,18 +77,28 @@ module tqm_sup_chk
   // ---------------------------------------------------------------------------
   // Band-edge check of the metrics, written for the next symbol
   // ---------------------------------------------------------------------------
-  longint band_diff;
-  longint band_sum;
-  longint band_term;
-  longint band_error;
+  // round(256 cos(2 pi k / 64)) for k = 0 to 16
+  // verilog_format: off
+  localparam longint UnitCos[17] = '{256, 255, 251, 245, 237, 226, 213, 198, 181, 162, 142, 121,
+                                     98, 74, 50, 25, 0};
+  // verilog_format: on
+
+  longint turn;
+  longint turn_step;
+  longint turn_cos;
+  longint turn_sin;
+  longint band_vi;
+  longint band_vq;
   logic   band_ref;
 
   always_comb begin
-    band_diff  = longint'(band_hi) - longint'(band_lo);
-    band_sum   = longint'(band_hi) + longint'(band_lo);
-    band_term  = (longint'($signed(car_freq[31:16])) * (band_sum >>> 10)) >>> 5;
-    band_error = band_diff - band_term;
-    band_ref   = 4 * ((band_error < 0) ? -band_error : band_error) <= band_sum;
+    turn      = (longint'($signed(car_freq)) + (longint'(1) << 26)) >>> 27;
+    turn_step = (turn < 0) ? -turn : turn;
+    turn_cos  = UnitCos[turn_step];
+    turn_sin  = (turn < 0) ? -UnitCos[16-turn_step] : UnitCos[16-turn_step];
+    band_vi   = longint'(band_corr.i) * turn_cos + longint'(band_corr.q) * turn_sin;
+    band_vq   = longint'(band_corr.q) * turn_cos - longint'(band_corr.i) * turn_sin;
+    band_ref  = 256 * ((band_vq < 0) ? -band_vq : band_vq) <= 106 * band_vi;
   end
 
   a_band_of_metrics :
@@ -182,8 +191,7 @@ bind tqm_sup tqm_sup_chk u_sup_chk (
     .wr_valid    (seg.wr_valid),
     .wr_data     (seg.wr_data),
     .met_valid   (met.valid),
-    .band_hi     (met.band_hi),
-    .band_lo     (met.band_lo),
+    .band_corr   (met.band_corr),
     .car_freq    (met.car_freq),
     .mode        (mode.mode),
     .save        (mode.save),

@@ -101,6 +101,26 @@ model-burst: $(TOP_DIR)/model_run $(foreach case,$(MODEL_BURST),$(TOP_STIM_DIR)/
 	  $(TOP_DIR)/model_run $(TOP_STIM_DIR)/$$case || exit 1; \
 	done
 
+# Band-edge check on the model alone: the quarter-turn locks of band_edge
+# (channels 0 to 3, offload off) and band_edge18, the true locks of band_edge
+# (channels 4 to 6), both kinds at low level in band_low (offload off) and the
+# true locks under the strong reflection and the half-symbol echo. Prints the
+# lock history of every channel. Outside CI.
+MODEL_BAND            := band_edge band_low refl_lock1 refl_lock short_echo band_edge18
+MODEL_BAND_NO_OFFLOAD := band_edge band_low
+MODEL_BAND_DIR        ?= $(TOP_DIR)/band
+
+.PHONY: model-band
+model-band: $(TOP_DIR)/model_run $(MODEL_BAND:%=$(TOP_STIM_DIR)/%/manifest.txt)
+	@mkdir -p $(MODEL_BAND_DIR)
+	@for case in $(MODEL_BAND); do \
+	  echo "== $$case"; \
+	  $(TOP_DIR)/model_run $(TOP_STIM_DIR)/$$case \
+	    $$(case " $(MODEL_BAND_NO_OFFLOAD) " in *" $$case "*) echo --set 5=0x1F0A0948;; esac) \
+	    > $(MODEL_BAND_DIR)/$$case.txt || { cat $(MODEL_BAND_DIR)/$$case.txt; exit 1; }; \
+	  grep -e ' first_lock ' $(MODEL_BAND_DIR)/$$case.txt || exit 1; \
+	done
+
 # Phase-jump cases on the model alone, and the jump rule replayed on traces of
 # the floating-point receiver. Outside CI.
 JUMP_CASES := phase_jump_ci phase_jump_frac_ci phase_jump_p90 phase_jump_m90 phase_jump_frac \
@@ -143,17 +163,34 @@ top-$(1):
 endef
 $(foreach test,$(TOP_CI_TESTS) $(TOP_LONG_TESTS),$(eval $(call top_test_rule,$(test))))
 
-# A known-failing test runs as any other, but its verdict goes to its own file
-# as xfail or xpass instead of the results file, so that it never counts as a
-# failure of make test. The run's own pass or fail line is kept in the test's
-# folder.
+# $(call known_test,NAME,BUILD_COMMAND,RUN_COMMAND)
+# A known test records xfail in its own verdict file when missed targets are
+# its only failures (exit status 3 of the harness and the report), and xpass
+# when it passes. Any other outcome goes to the results file as well and fails
+# make test.
+define known_test
+mkdir -p $(TEST_DIR)/top-$(1); \
+rm -f $(TEST_DIR)/top-$(1)/coverage.dat $(TEST_DIR)/top-$(1)/verdict.txt; \
+log=$(TEST_DIR)/top-$(1)/log.txt; \
+if ! $(TIMEOUT) $(2) > $$log 2>&1; then \
+  verdict=error; \
+else \
+  $(TIMEOUT) $(3) >> $$log 2>&1; status=$$?; \
+  if [ $$status -eq 124 ]; then verdict=timeout; \
+  elif [ $$status -eq 0 ] && grep -qx PASS $$log; then verdict=xpass; \
+  elif [ $$status -eq 3 ] && grep -q '^TARGET MISSED' $$log; then verdict=xfail; \
+  else verdict=fail; fi; \
+fi; \
+echo "$$verdict $(1)" | tee $(TEST_DIR)/top-$(1)/verdict.txt; \
+case $$verdict in \
+  xfail|xpass) ;; \
+  *) echo "$$verdict top-$(1)" >> $(RESULTS); false ;; \
+esac
+endef
+
 define top_known_rule
-top-$(1): RESULTS := $(TEST_DIR)/top-$(1)/run.txt
 top-$(1):
-	@mkdir -p $(TEST_DIR)/top-$(1) && rm -f $(TEST_DIR)/top-$(1)/run.txt
-	@if ( $$(call run_test,top-$(1),$$(call top_build,$(1)),$$(call top_run,$(1))) ) > /dev/null; \
-	then verdict=xpass; else verdict=xfail; fi; \
-	echo "$$$$verdict $(1)" | tee $(TEST_DIR)/top-$(1)/verdict.txt
+	@$$(call known_test,$(1),$$(call top_build,$(1)),$$(call top_run,$(1)))
 endef
 $(foreach test,$(TOP_KNOWN_TESTS),$(eval $(call top_known_rule,$(test))))
 
@@ -167,9 +204,9 @@ top_batch = $(MAKE) --no-print-directory -k COVER=$(COVER) \
             $(MAKE) --no-print-directory -k -j$(TOP_TEST_JOBS) COVER=$(COVER) $(1:%=top-%)
 
 # The longest tests start first, so that they do not trail behind the short
-# ones: the two band-edge tests on the whole 60,000-symbol case, then the
-# known tests.
-TOP_FIRST := $(filter band_edge_ci band_pass_ci,$(TOP_CI_TESTS))
+# ones: the two band-edge tests on the whole 60,000-symbol case and the
+# 40,000-symbol low-level test, then the known tests.
+TOP_FIRST := $(filter band_edge_ci band_pass_ci band_low_ci,$(TOP_CI_TESTS))
 
 test-top:
 	@$(call top_batch,$(TOP_FIRST) $(TOP_KNOWN_TESTS) $(filter-out $(TOP_FIRST),$(TOP_CI_TESTS))); \
