@@ -8,4 +8,4 @@ source $pnr_scripts/keep_unit_outputs.tcl
 source $pnr_scripts/unit_outputs.tcl
 source $pnr_scripts/unit_inputs.tcl
 hold_unit_outputs
-note_top_nets
+note_unit_inputs

@@ -8,9 +8,10 @@
 # written netlist leaves that net without a driver. The equivalence checker
 # then refuses the cut netlists, because the boxed units are compared at all
 # their pins.
-# note_top_nets records the driver of every top-level net that feeds a unit,
-# from the synthesis netlist, and mend_unit_inputs puts each input that was
-# left behind on the net of that driver before the netlist is written.
+# note_unit_inputs records the driver of every unit input from the
+# synthesis netlist, and mend_unit_inputs puts each input that was left on a
+# net without a driver on the net of its recorded driver before the netlist
+# is written.
 
 # -----------------------------------------------------------------------------
 # Ends of a top-level net
@@ -82,25 +83,28 @@ proc feeds_unit {modnet} {
 # -----------------------------------------------------------------------------
 # Record, ahead of the first step that changes the netlist
 # -----------------------------------------------------------------------------
-proc note_top_nets {} {
+proc note_unit_inputs {} {
   set block [ord::get_db_block]
   set notes {}
-  foreach modnet [[$block getTopModule] getModNets] {
-    if {![feeds_unit $modnet]} {
-      continue
+  foreach unit_inst [[$block getTopModule] getChildren] {
+    foreach pin [$unit_inst getModITerms] {
+      set modnet [$pin getModNet]
+      if {![unit_pin_is_input $pin] || $modnet eq "NULL"} {
+        continue
+      }
+      set drivers [top_net_drivers $modnet]
+      if {[llength $drivers] != 1} {
+        error "unit_inputs: top-level net [$modnet getName] has [llength $drivers] drivers"
+      }
+      dict set notes [$unit_inst getName]/[$pin getName] [lindex $drivers 0]
     }
-    set drivers [top_net_drivers $modnet]
-    if {[llength $drivers] != 1} {
-      error "unit_inputs: top-level net [$modnet getName] has [llength $drivers] drivers"
-    }
-    dict set notes [$modnet getName] [lindex $drivers 0]
   }
   set old [odb::dbStringProperty_find $block unit_input_drivers]
   if {$old ne "NULL"} {
     odb::dbProperty_destroy $old
   }
   odb::dbStringProperty_create $block unit_input_drivers $notes
-  puts "unit_inputs: drivers of [dict size $notes] top-level nets into the units noted"
+  puts "unit_inputs: drivers of [dict size $notes] unit inputs noted"
 }
 
 # -----------------------------------------------------------------------------
@@ -127,36 +131,34 @@ proc mend_unit_inputs {} {
   set moved 0
   set made 0
   foreach modnet $left {
-    set name [$modnet getName]
-    if {![dict exists $notes $name]} {
-      error "unit_inputs: top-level net $name has no driver and none was noted"
-    }
-    set driver [dict get $notes $name]
-    set source [driver_pin $driver]
-    if {$source eq "NULL"} {
-      error "unit_inputs: the driver of top-level net $name ($driver) is gone"
-    }
-
-    # A unit output that lost its top-level net, because nothing read it any
-    # more, gets a new one.
-    set want [$source getModNet]
-    if {$want eq "NULL"} {
-      if {[lindex $driver 0] ne "unit"} {
-        error "unit_inputs: the driver of top-level net $name ($driver) has no net"
-      }
-      set new_name unit_input_$made
-      incr made
-      make_net $new_name
-      if {![connect_pin $new_name [join [lrange $driver 1 2] /]]} {
-        error "unit_inputs: no pin [join [lrange $driver 1 2] /]"
-      }
-      set want [$source getModNet]
-    }
-
     foreach pin [$modnet getModITerms] {
       set pin_name [[$pin getParent] getName]/[$pin getName]
       if {[llength [unit_pin_cells $pin]] > 0} {
         error "unit_inputs: $pin_name is read inside its unit but its net has no driver"
+      }
+      if {![dict exists $notes $pin_name]} {
+        error "unit_inputs: $pin_name is on a net without a driver and has no noted driver"
+      }
+      set driver [dict get $notes $pin_name]
+      set source [driver_pin $driver]
+      if {$source eq "NULL"} {
+        error "unit_inputs: the driver of $pin_name ($driver) is gone"
+      }
+
+      # A unit output that lost its top-level net, because nothing read it any
+      # more, gets a new one.
+      set want [$source getModNet]
+      if {$want eq "NULL"} {
+        if {[lindex $driver 0] ne "unit"} {
+          error "unit_inputs: the driver of $pin_name ($driver) has no net"
+        }
+        set new_name unit_input_$made
+        incr made
+        make_net $new_name
+        if {![connect_pin $new_name [join [lrange $driver 1 2] /]]} {
+          error "unit_inputs: no pin [join [lrange $driver 1 2] /]"
+        }
+        set want [$source getModNet]
       }
       if {![connect_pin [$want getName] $pin_name] || [$pin getModNet] ne $want} {
         error "unit_inputs: $pin_name did not move to [$want getName]"
@@ -165,19 +167,46 @@ proc mend_unit_inputs {} {
     }
   }
   puts "unit_inputs: [llength $left] top-level nets without a driver, $moved unit\
-        inputs moved to the net of the noted driver, $made nets made for drivers\
+        inputs moved to the net of their noted driver, $made nets made for drivers\
         that had lost theirs"
 }
 
 # -----------------------------------------------------------------------------
 # Check of the top level
 # -----------------------------------------------------------------------------
-# Counts the top-level nets that have loads and not exactly one driver, and
+# Counts the top-level nets that have loads and not exactly one driver,
 # those whose cells and unit pins lie on more than one net of the flat
-# netlist.
+# netlist, and the unit outputs with no driver inside their unit.
 proc unit_net_faults {} {
   set top [[ord::get_db_block] getTopModule]
   set faults 0
+  foreach unit_inst [$top getChildren] {
+    foreach pin [$unit_inst getModITerms] {
+      if {[unit_pin_is_input $pin]} {
+        continue
+      }
+      set inner [$pin getChildModNet]
+      set driven 0
+      if {$inner ne "NULL"} {
+        foreach iterm [$inner getITerms] {
+          if {[$iterm isOutputSignal]} {
+            set driven 1
+          }
+        }
+        foreach port [$inner getModBTerms] {
+          if {[$port getIoType] eq "INPUT"} {
+            set driven 1
+          }
+        }
+      }
+      if {!$driven} {
+        incr faults
+        if {$faults <= 10} {
+          puts "unit_inputs: unit output [$unit_inst getName]/[$pin getName] has no driver"
+        }
+      }
+    }
+  }
   foreach modnet [$top getModNets] {
     set loads 0
     set flat {}
