@@ -29,3 +29,48 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts "keep_unit_outputs: $kept drivers without a load kept"
+
+# A driver whose net also has loads inside its unit is not covered above,
+# and steps that rebuild the logic of that unit dropped one (the inverter
+# of csr.cfg_shadow[4225] in tqm_reg, which no cell of the context store
+# reads). So the driver of every unit output that no cell outside its unit
+# reads is kept as well.
+proc read_outside_unit {modnet} {
+  if {[llength [$modnet getITerms]] > 0} {
+    return 1
+  }
+  foreach bterm [$modnet getBTerms] {
+    if {[$bterm getIoType] ne "INPUT"} {
+      return 1
+    }
+  }
+  foreach pin [$modnet getModITerms] {
+    set inner [$pin getChildModNet]
+    if {[[$pin getChildModBTerm] getIoType] eq "INPUT" && $inner ne "NULL" &&
+        [llength [$inner getITerms]] > 0} {
+      return 1
+    }
+  }
+  return 0
+}
+
+set kept 0
+foreach unit_inst [[[ord::get_db_block] getTopModule] getChildren] {
+  foreach pin [$unit_inst getModITerms] {
+    set inner [$pin getChildModNet]
+    if {[[$pin getChildModBTerm] getIoType] ne "OUTPUT" || $inner eq "NULL"} {
+      continue
+    }
+    if {[$pin getModNet] ne "NULL" && [read_outside_unit [$pin getModNet]]} {
+      continue
+    }
+    foreach iterm [$inner getITerms] {
+      set driver [$iterm getInst]
+      if {[$iterm isOutputSignal] && ![$driver isDoNotTouch]} {
+        $driver setDoNotTouch 1
+        incr kept
+      }
+    }
+  }
+}
+puts "keep_unit_outputs: $kept drivers of unit outputs that no other cell reads kept"
