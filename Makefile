@@ -343,10 +343,12 @@ eq-units:
 # unit. The routed netlist keeps the units as modules, so each proof takes the
 # routed top level and the routed unit, with the other units cut out and
 # named as the boxes of the reference. The top row proves the routed top level
-# over all nine boxes. The hints are the stages of the synthesis of make pnr.
+# over all nine boxes. The hints are the stages of the synthesis that made the
+# reference of each piece. The stages of make pnr's synthesis have no boxes,
+# so the checker could not use them, and without hints it found no proof of
+# tqm_car within its budget.
 EQ_ROUTED_DIR     := build/eq_routed
 EQ_ROUTED_NETLIST ?= $(PNR_DIR)/$(TOP)/routed.v
-EQ_ROUTED_HINTS   ?= $(PNR_DIR)/$(TOP)/synth/stages
 EQ_ROUTED_RUN      = test -f $(EQ_ROUTED_NETLIST) || { echo "eq-routed: no $(EQ_ROUTED_NETLIST)"; exit 1; }; \
                      $(MAKE) --no-print-directory eq-synth SDC=$(SDC) EQ_DIR=$(EQ_ROUTED_DIR)/$(1) \
                        SYNTH_BOXES="$(filter-out $(1),$(SYNTH_UNITS))" > /dev/null && \
@@ -354,7 +356,7 @@ EQ_ROUTED_RUN      = test -f $(EQ_ROUTED_NETLIST) || { echo "eq-routed: no $(EQ_
                        $(EQ_ROUTED_DIR)/$(1)/in/$(TOP).ref.v.boxes $(TOP) $(EQ_ROUTED_DIR)/$(1)/routed.v && \
                      $(MAKE) --no-print-directory eq SDC=$(SDC) EQ_DIR=$(EQ_ROUTED_DIR)/$(1) \
                        SYNTH_BOXES="$(filter-out $(1),$(SYNTH_UNITS))" \
-                       EQ_NETLIST=$(EQ_ROUTED_DIR)/$(1)/routed.v EQ_HINTS=$(EQ_ROUTED_HINTS)
+                       EQ_NETLIST=$(EQ_ROUTED_DIR)/$(1)/routed.v EQ_HINTS=$(EQ_ROUTED_DIR)/$(1)/in/stages
 
 eq-routed:
 	@mkdir -p $(EQ_ROUTED_DIR)
