@@ -47,7 +47,7 @@ The table lists what the RTL contains.
 | Sweep of the coarse frequency over +-16% in 4% steps, with skip bits and dwell expiry through COLD | built |
 | Phase-jump detector on a six-symbol window of slicer-error energy in LOCKED, with the direction from a pair of opposite turns and its valid bit in STATE bit 9 | built, misses part of the jumps at 64 and 256-QAM and gives few directions (see Known Issues) |
 | Slicer for 16, 32 cross, 64, 128 cross and 256-QAM, 10-bit soft output, MER over 1,024 symbols in dB | built |
-| Sequencer OFF, ACQUIRE, TRACK, LOCKED, WARM, COLD with the freeze overlay, divergence detection, band-edge check against the fine frequency | built |
+| Sequencer OFF, ACQUIRE, TRACK, LOCKED, WARM, COLD with the freeze overlay, divergence detection, band-edge check of the half-symbol band-edge correlation against the fine frequency | built |
 | Output queues with drop counting and the DROP flag, LOCKED, ERASURE, PHASE_JUMP and FIRST flags | built |
 | APB4 registers with shadow configuration, counters, snapshot of taps and soft symbols, one interrupt | built |
 | Build options without the cross slicer and without the snapshot | built |
@@ -153,14 +153,16 @@ come from an older structure and were not rerun.
 | Burst longer than the longest freeze (200 us at 7 MBd, 1.5 ms at 1 MBd) | WARM, then LOCKED within 20,000 symbols | all four channels leave LOCKED at the longest freeze and lock again after 3,356 to 15,627 symbols, three of them through COLD | `make test` (`burst_long_ci`) |
 | 20 dB burst in TRACK, 64 and 256-QAM at 1 and 7 MBd | locks at the same sweep position | all four lock without COLD | `make test` (`burst_track_ci`) |
 | 20 dB burst in WARM after a dropout | relock through WARM | 1 MBd: both channels. 7 MBd: the 64 and 256-QAM channels fail the warm attempt and relock through COLD | `make test` (`burst_warm_ci`, group known) |
-| Level steps of +10 and -10 dB, 256-QAM at 1 and 7 MBd | the channel locks, or stays LOCKED, with no loss of lock counted | stepped in acquisition: 4 of 4 lock; stepped while LOCKED: 4 of 4 lose lock and relock through COLD | `make test` (`level_step_pm_ci`, `level_step_ci`, group known) |
+| Level steps of +10 and -10 dB, 256-QAM at 1 and 7 MBd | the channel locks, or stays LOCKED, with no loss of lock counted | stepped in acquisition: 4 of 4 lock; stepped while LOCKED: 4 of 4 lose lock, three relock through COLD and one through WARM | `make test` (`level_step_pm_ci`, `level_step_ci`, group known) |
 | 10 us dropout, new phase and timing | loss within 2,048 symbols, warm relock within 20,000 | `dropout_ci`: loss after 0, 17 and 3 symbols, LOCKED again through WARM after 8,539, 2,378 and 3,419 symbols | `make test` (`dropout_ci`) |
 | Relock through COLD after a loss with no save | within the lock bound from the loss | 4,097 and 3,073 symbols | `make test` (`cold_early_ci`) |
 | Warm reacquisition at +12% with the sweep on (6173629) | within 20,000 symbols | 64-QAM after 2,432 (7 MBd) and 1,983 (1 MBd) symbols; 256-QAM falls from WARM to COLD and never relocks | `make test-top-long` (`warm12`) |
 | 90-degree phase jump, 16, 64 and 256-QAM | every jump reported, with its direction where the turn of the outer points shows it | design: `phase_jump_ci` 12 of 16 (16-QAM 8 of 8, 256-QAM 4 of 8), `jump_frac_ci` (random fractions of a symbol) 16 of 16, every direction given right, no false alarm. Model over every jump case: 16-QAM 38 of 39, 64-QAM 24 of 26, 256-QAM 43 of 65, directions given for 6, all right; no false alarm in 1,951,872 locked symbols of the jump cases with `phase_jump_fa` and `phase_jump_fa31`, nor in 12,258,937 of the pull-in and FM runs | `make test` (`phase_jump_ci` in group known, `jump_frac_ci`), `make model-jump`, `make model-long` |
-| Quarter-turn false lock, 16-QAM at +-14% and +-15% with the sweep at 0 | never LOCKED on the alias | never LOCKED, COLD counted on all four channels; true locks of the same case at +2% and +-10% pass the check | `make test` (`band_edge_ci`, `band_pass_ci`) |
-| Output beats against the bit-exact model | every beat of every channel | every beat of the 39 top-level CI tests and of the 13 known tests matched | `make test` |
-| Setup slack at 2083 ps, ASAP7 slow corner | no negative slack | +13.3 ps worst, no failing endpoint, 470,993 cells, 101,122 registers, 98,271 um^2 | `make synth` |
+| Quarter-turn false lock, 16-QAM at +-14% and +-15%, roll-off 0.25, with the sweep at 0 and the offload off | never LOCKED on the alias, and true locks of the same case pass | full level: never LOCKED, one COLD on each of the four channels, and the true locks at +2% and +-10% LOCKED after 12,289 to 26,625 symbols with no COLD. At -33 and -40 dBFS: 8 of 8 alias channels never LOCKED (only 2 reached a lock decision within the 40,000 symbols), 6 of 6 true locks at 0 and +-10% LOCKED after 4,097 to 32,769 symbols with no COLD | `make test` (`band_edge_ci`, `band_pass_ci`, `band_low_ci`) |
+| True lock under echoes at zero offset with the sweep off: the 600 ns -13 dB reflection of "Performance of a 256-QAM Demodulator/Equalizer in a Cable Environment" (Table 3-5) at 90, 120, 240 and 270 degrees, 16-QAM at 24 dB and 64-QAM at 26 dB from 1 to 7 MBd, and half-symbol echoes of -8 dB at +-90 degrees and -10 dB at +90 degrees, 16-QAM at 7 MBd and 24 dB | every channel passes the band-edge check and locks within its lock bound, with no COLD | 23 of 23 channels LOCKED in their first attempt with no COLD: the single 1 MBd channel at 4 Msps after 2,049 symbols, the 16 reflection channels after 2,049 to 5,121 (one 64-QAM channel at 11,265, bound 12,288), the 6 half-symbol echo channels after 3,073 to 7,169 | `make test` (`refl_lock1_ci`, `refl_lock_ci`, `short_echo_ci`) |
+| Output beats against the bit-exact model | every beat of every channel | every beat of the 45 top-level CI tests and of the 13 known tests matched | `make test` |
+| Ports in reset, an APB access that meets a reset, SNAP_STATUS through a capture | no port accepts or presents a transfer in any cycle of reset, a held access completes after the wait state, SNAP_STATUS shows BUSY or DONE throughout | `reset_access`: 11 rounds of resets in the setup and the access phase of a held IRQ_ENABLE write, idle and in mid-traffic, with and without a stalled output beat; `pready`, `irq`, `s_axis_tready` and `m_axis_tvalid` low in every cycle of reset, the write lands after the reset in all six held-write rounds. `snap_status`: 16 captures read back to back, every read shows BUSY or DONE. Every top-level test checks the four outputs in every cycle of reset | `make test` (`reset_access`, `snap_status`) |
+| Setup slack at 2083 ps, ASAP7 slow corner | no negative slack | +12.0 ps worst, on the equalizer lane products, no failing endpoint, 482,795 cells, 103,585 registers, 100,063 um^2 | `make synth` |
 | Layout at 2083 ps, whole design with the units kept, setup and hold at WC and BC, on the RTL of revision 6173629 | every net routed, no router DRC violation, no negative slack | missed by 0.6 ps of hold at BC on one RAM data pin, so `make pnr` fails (see Known Issues). 602,661 cells and 18 RAM macros, 107,014 um^2 at 44.8% utilisation; setup +74.9 ps (WC) and +535.5 ps (BC), hold -0.6 ps (BC) and +5.8 ps (WC); 0 DRC violations, 0 unrouted nets, 0 opens; 2,526 s on four cores of a shared host | `make pnr` |
 | Power grid of the layout (RTL of 6173629) | every supply pin of the cells and macros on the grid | every VDD and VSS shape and pin connected, no grid via left out, every RAM macro reached by at least 88 vias per supply net | `make pnr` |
 | Hold buffers of the layout (RTL of 6173629) | counted, with their cause | 104,040 buffers added by hold repair; by a one-in-20 sample of their paths, 85% between registers, 1.6% from data inputs, 1.1% from `rst_n`, none at a RAM pin, 12% on no timed path (see Known Issues) | `make pnr`, `make pnr-hold` |
@@ -204,6 +206,24 @@ but the figures below are missed. Each entry gives the issue and its reason.
 None of them fails CI. The tests of group known in `dv/harness/tests.txt` run
 in CI and record xfail without failing it when missed targets are their only
 failures. Any other failure of a known test fails CI.
+
+In the `make test` run of this revision every one of the 13 known tests
+recorded xfail, each with every beat equal to the model. The table gives the
+targets that each of them missed.
+
+| Test | Missed targets |
+| --- | --- |
+| `mer_cl1_ci` | 256-QAM at 7 MBd never locks, and its MER register reads 23.71 dB against 31.02 dB of the floating-point receiver |
+| `mer_cl2_ci`, `mer_refl_ci`, `mer_micro_ci` | 256-QAM at 7 MBd never locks |
+| `mer_cl3_ci` | 256-QAM at 7 MBd never locks, and the MER register of 64-QAM at 1 MBd reads 30.56 dB against 31.15 dB |
+| `fm_ci` | the 256-QAM channel at 1 MBd with FM never locks |
+| `fm_impulse1_ci` | the 256 and 64-QAM channels at 1 MBd with FM never lock |
+| `echo_sweep_ci` | 256-QAM at +5% and -5% never locks within 100,000 symbols |
+| `phase_jump_ci` | the two 256-QAM channels report 1 and 3 of their 4 jumps |
+| `level_step_ci` | two channels leave lock after the +10 dB step |
+| `level_step_pm_ci` | the four channels stepped while LOCKED leave lock and count a loss |
+| `hum_ci` | the 256-QAM channels under square hum leave lock |
+| `burst_warm_ci` | the 64 and 256-QAM channels at 7 MBd count a COLD |
 
 - Pull-in misses its figures at the cross constellations. 32 and 128-QAM
   have no usable frequency detector, because their fourth-power line is
@@ -279,9 +299,9 @@ failures. Any other failure of a known test fails CI.
   7 MBd (`hum_ci`; its sine and triangle channels cost at most 0.22 dB).
   The gain is not reseeded at the end of the freeze, so in
   `level_step_pm_ci` every step of +10 or -10 dB while LOCKED at 1 and
-  7 MBd ends in WARM and then COLD. The channels stepped in acquisition lock
-  after at most 10,241 symbols there, but one channel of `level_step_ci`
-  locks only after 22,529. On the model, a gain reseeded from a free-running power average
+  7 MBd ends in WARM, and three of the four channels then go to COLD. The channels stepped in acquisition lock
+  after at most 13,313 symbols in both tests. On the model, a gain reseeded
+  from a free-running power average
   at the end of the freeze came within 0.2 dB, but the channels still lost
   lock, because 1,024 symbols of coasting leave the carrier up to 6.6
   degrees and the timing up to 0.05 samples off. A -10 dB step raises no
@@ -296,6 +316,28 @@ failures. Any other failure of a known test fails CI.
 - A 20 us burst at 20 dB in the WARM that follows a dropout makes the 64-
   and 256-QAM channels at 7 MBd fail their warm attempt, and they relock
   through COLD (`burst_warm_ci`). The 1 MBd channels relock through WARM.
+- The band-edge check has no condition on the size of the band-edge
+  correlation. Where the correlation vanishes, for example with the timing
+  a quarter symbol off, or at roll-off 0.12 with an offset beyond the
+  roll-off, the check passes or fails by noise, about one time in four, for
+  a true lock and a quarter-turn lock alike. A floor on the size was not
+  built, because it would hold a true lock with a vanishing correlation in
+  TRACK until its timeout, and no such lock was found in the cases run.
+- The check decides on one average over 256 symbols. By the design
+  review's count, 16-QAM at roll-off 0.15 and 16 dB Es/N0 with noise over
+  the whole input band at 1 MBd and 20 Msps rejects a true lock in 1.2% of
+  its attempts (2.3% at the worst rounding of the fine frequency), and each
+  rejection costs one more attempt. A longer average lags the offload of
+  the fine frequency by more than the window allows, so it was not built.
+- In `band_low_ci` only 2 of the 8 quarter-turn channels at -33 and
+  -40 dBFS reach a lock decision within the 40,000 symbols of the test, so
+  the check at a low level is shown in CI on those two. A longer run of the
+  same aliases on the model at -12 to -48 dBFS, outside the test list,
+  rejected every quarter-turn decision.
+- A level sweep on the model outside the test list found one 256-QAM
+  channel at 7 MBd and -16 dBFS that stays in TRACK near 24 dB and times
+  out without locking, with the band-edge check of this revision and with
+  the earlier one. Its cause has not been found.
 - With the offload on, a 16-QAM quarter-turn lock at +13% to +18% never
   reaches the hand-over, so `band_edge18` (the +18% case with the sweep at
   0) never locks without the band-edge check acting, and the check is shown
@@ -305,15 +347,20 @@ failures. Any other failure of a known test fails CI.
   the 10 dB burst at symbol 50,000 carries ERASURE on 188, 67 and 149 beats
   at 7, 1 and 5.06 MBd. It has not been run on the design. The long `hum_*`
   cases and the long phase-jump cases were not run on this revision.
-- The clock is met in synthesis with +13.3 ps on this revision (+64.4 ps on
-  revision 6173629), short of the 100 ps margin aimed at. The paths within
-  100 ps of failing move by up to 200 ps between synthesis runs that change
-  other units: runs of intermediate trees of this revision ranged from
-  -142.4 to +88 ps, on the equalizer lane products, the frequency detector
-  products, the gain step and the APB read. The gain step, the APB read
-  and the phase detector were restaged, and in the next run none of them
-  lay within 150 ps of failing. The lane operands were then selected ahead
-  of their flops, which took the lane products from -39.8 to +13.3 ps.
+- The clock is met in synthesis with +12.0 ps, short of the 100 ps margin
+  aimed at. Every endpoint within 50 ps of failing is an equalizer lane
+  product, whose Booth digits are recoded after the operand flop (fan-out
+  37 to 39). The paths within 100 ps of failing move by tens of picoseconds
+  between synthesis runs that change other units. One cause was found:
+  synthesis joins a flop with another that holds the same bits, such as the
+  odd bits of a Booth operand and the sign fields of its registered digits,
+  so one flop drove both an operand and whole rows of partial products (a
+  fan-out of 31 in the frequency detector, which reached -63.4 ps in one
+  run). The frequency detector's operands and the gain control's gain
+  digits are now kept apart from their digits. The same joining remains
+  possible in the coarse mixer, the Farrow interpolator, the CMA
+  deviation, the derotator, the sequencer and the phase-jump detector, none
+  of them within 90 ps of failing in the last run.
 - The layout flow was run on the RTL of revision 6173629, not on this
   revision. It misses hold at BC by 0.6 ps on one data pin of an equalizer
   line RAM (`wd_in[197]`), fed from an equalizer register through one
