@@ -169,10 +169,10 @@ come from an older structure and were not rerun.
 | Netlist equal to the RTL | each routed netlist proved | routed netlist of `make pnr` on the RTL of revision 6173629: not proved, all ten proofs refused by the checker (exit 3) because the routed netlist that the router writes with the units kept leaves a top-level net without its driver (see Known Issues). Synthesized netlists of revision 6173629: every unit proved in place with the other units as black boxes, and the top level over the nine unit boxes, 10 of 10. Neither was rerun on this revision. The flat netlist of 457,444 cells gave no answer within 2,400 s | `make eq-routed`, `make eq-units`, `make eq` |
 | Synthesized netlist against the model (6173629) | passes one top-level test | not rerun on this revision. On revision 6173629: `smoke16` in full, 644,268 cycles and 28,785 beats, every beat equal to the model, in 475 s | `make gate` |
 | Control outputs after a reset from X | every control output known | RTL of this revision and synthesized netlist of revision 6173629: 4,040 cycles after a one-edge reset, 7 reads, 25 beats, no X on any control output | `make test` (`xreset-rtl`), `make xreset-gate` |
-| Issue spacing and context isolation | proved | proved unbounded at 2 and 3 channels in CI, 22 property groups, 631 s; each proved property also runs as a concurrent assertion in the ctx unit testbench in both simulators | `make formal` |
-| Line and branch coverage of `rtl/` | 90% and every cover point | 99.6% of lines (1,326 of 1,331), 95.7% of branches (806 of 842), every cover point hit | `make coverage` |
+| Issue spacing and context isolation | proved | proved unbounded at 2 and 3 channels in CI, 22 property groups, 586 s; each proved property also runs as a concurrent assertion in the ctx unit testbench in both simulators | `make formal` |
+| Line and branch coverage of `rtl/` | 90% and every cover point | 98.4% of lines (1,335 of 1,357), 95.7% of branches (815 of 852), every cover point hit. The 17 missed lines of the sequencer are the arms of its cosine table, a function called from continuous assignments | `make coverage` |
 | Mutant table, 30 rows | every fault caught, at most two waived | 27 caught, 1 proved equivalent (M018, proof rerun on this revision), 2 waived | `make mutants` |
-| CI run time | aim of 30 minutes | 3,060 s for `make ci` in a full `.ci/run` on a clean clone of revision 287dbe6 with an empty HOME, on the 8-core host: lint 22 s, test 1,699 s, elab 1 s, formal 631 s, coverage 3 s, mutants 704 s. Over the aim; the later commits change only this README | `.ci/run` |
+| CI run time | aim of 30 minutes | 2,984 s for `make ci` in a full `.ci/run` on a clean clone of revision 59a7216 with an empty HOME, on the 8-core host with `CI_JOBS=4` beside a layout run: lint 16 s, test 1,875 s (62 results and 13 known, all passing), elab 2 s, formal 586 s, coverage 3 s, mutants 502 s. The coverage step failed there on an exclusion that named a line the snapshot fix had moved; after the fix (f09ed2a) the step passed on the same data. Over the aim | `.ci/run` |
 
 The area of each unit is given below, from `make synth-area` on revision
 6173629 and on revision 2ed81ec, which keeps the units apart and so totals
