@@ -236,17 +236,20 @@ PNR_CONFIG := syn/pnr/config.mk
 PNR_CORES  ?= 4
 
 # Every block is taken as far as it goes before the check reads them all.
+# make pnr fails if a block failed or did not run, whatever the check found.
 pnr:
-	@$(MAKE) --no-print-directory -k $(PNR_BLOCKS:%=pnr-%); \
-	python3 syn/pnr/pnr_report.py $(PNR_BLOCKS:%=$(PNR_DIR)/%)
+	@$(MAKE) --no-print-directory -k $(PNR_BLOCKS:%=pnr-%); status=$$?; \
+	python3 syn/pnr/pnr_report.py $(PNR_BLOCKS:%=$(PNR_DIR)/%); report=$$?; \
+	[ $$status -eq 0 ] && [ $$report -eq 0 ]
 
+# The results of an earlier run are removed before any step, so that a run
+# that stops early leaves nothing for the check to read.
 pnr-%:
+	@rm -rf $(PNR_DIR)/$*
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
 	@$(MAKE) --no-print-directory synth TOP=$* SDC=$(SDC) SYNTH_DIR=$(PNR_DIR)/$*/synth \
 	  SYNTH_THREADS=$(PNR_CORES) SYNTH_PARAMETERS="$(UNIT_PARAMETERS_$*)" \
 	  SYNTH_KEEP="$(if $(filter $(TOP),$*),$(PNR_KEEP))" SYNTH_STAGES=$(PNR_DIR)/$*/synth/stages > /dev/null
-	@rm -rf $(PNR_DIR)/$*/flow $(PNR_DIR)/$*/status.txt $(PNR_DIR)/$*/seconds.txt \
-	  $(PNR_DIR)/$*/routed.v
 	@mkdir -p $(PNR_DIR)/$*/flow
 	@echo "pnr: $* started"
 	@start=$$SECONDS; \
@@ -340,10 +343,12 @@ eq-units:
 # unit. The routed netlist keeps the units as modules, so each proof takes the
 # routed top level and the routed unit, with the other units cut out and
 # named as the boxes of the reference. The top row proves the routed top level
-# over all nine boxes. The hints are the stages of the synthesis of make pnr.
+# over all nine boxes. The hints are the stages of the synthesis that made the
+# reference of each piece. The stages of make pnr's synthesis have no boxes,
+# so the checker could not use them, and without hints it found no proof of
+# tqm_car within its budget.
 EQ_ROUTED_DIR     := build/eq_routed
 EQ_ROUTED_NETLIST ?= $(PNR_DIR)/$(TOP)/routed.v
-EQ_ROUTED_HINTS   ?= $(PNR_DIR)/$(TOP)/synth/stages
 EQ_ROUTED_RUN      = test -f $(EQ_ROUTED_NETLIST) || { echo "eq-routed: no $(EQ_ROUTED_NETLIST)"; exit 1; }; \
                      $(MAKE) --no-print-directory eq-synth SDC=$(SDC) EQ_DIR=$(EQ_ROUTED_DIR)/$(1) \
                        SYNTH_BOXES="$(filter-out $(1),$(SYNTH_UNITS))" > /dev/null && \
@@ -351,7 +356,7 @@ EQ_ROUTED_RUN      = test -f $(EQ_ROUTED_NETLIST) || { echo "eq-routed: no $(EQ_
                        $(EQ_ROUTED_DIR)/$(1)/in/$(TOP).ref.v.boxes $(TOP) $(EQ_ROUTED_DIR)/$(1)/routed.v && \
                      $(MAKE) --no-print-directory eq SDC=$(SDC) EQ_DIR=$(EQ_ROUTED_DIR)/$(1) \
                        SYNTH_BOXES="$(filter-out $(1),$(SYNTH_UNITS))" \
-                       EQ_NETLIST=$(EQ_ROUTED_DIR)/$(1)/routed.v EQ_HINTS=$(EQ_ROUTED_HINTS)
+                       EQ_NETLIST=$(EQ_ROUTED_DIR)/$(1)/routed.v EQ_HINTS=$(EQ_ROUTED_DIR)/$(1)/in/stages
 
 eq-routed:
 	@mkdir -p $(EQ_ROUTED_DIR)

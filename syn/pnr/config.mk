@@ -42,6 +42,14 @@ export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
 
 # -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+# Hold is repaired on estimated wires, and the extracted wires of two routed
+# layouts left ends 0.6 and 1.4 ps short at BC, one of them at a RAM data pin
+# with its 50 ps hold time. Repair aims 5 ps past zero to cover that.
+export HOLD_SLACK_MARGIN = 5
+
+# -----------------------------------------------------------------------------
 # Hooks
 # -----------------------------------------------------------------------------
 # The reset input fans out to every register and has no buffer tree until
@@ -51,8 +59,10 @@ export PLACE_DENSITY     ?= 0.60
 PNR_SCRIPTS               := $(dir $(lastword $(MAKEFILE_LIST)))
 export PDN_TCL               = $(PNR_SCRIPTS)grid.tcl
 export PRE_FLOORPLAN_TCL     = $(PNR_SCRIPTS)pre_floorplan.tcl
-export POST_FLOORPLAN_TCL    = $(PNR_SCRIPTS)all_paths.tcl
+export POST_FLOORPLAN_TCL    = $(PNR_SCRIPTS)post_floorplan.tcl
 export PRE_GLOBAL_PLACE_TCL  = $(PNR_SCRIPTS)data_paths_only.tcl
 export POST_MACRO_PLACE_TCL  = $(PNR_SCRIPTS)macro_snap.tcl
 export POST_PDN_TCL          = $(PNR_SCRIPTS)grid_vias.tcl
+export PRE_CTS_TCL           = $(PNR_SCRIPTS)clock_roots.tcl
+export PRE_FINAL_REPORT_TCL  = $(PNR_SCRIPTS)final_netlist.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_SCRIPTS)final_report.tcl
