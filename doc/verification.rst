@@ -1002,7 +1002,7 @@ ser16_ci          16 / 16   3,073              93 / 63,988         1.45e-3    0.
 ser32_ci          16 / 16   4,097              101 / 63,794        1.58e-3    0.34 dB
 ser64_ci          16 / 16   5,121              82 / 62,576         1.31e-3    0.22 dB
 ser128_ci         16 / 16   9,217              252 / 154,474       1.63e-3    0.35 dB
-ser256_ci         16 / 16   11,265             625 / 235,282       2.66e-3    0.73 dB
+ser256_ci         16 / 16   12,289             467 / 229,138       2.04e-3    0.52 dB
 ================  ========  =================  ==================  =========  ========
 
 The loss is the implementation loss against theory, which the SER check
@@ -1062,38 +1062,39 @@ Section 3.3.
 =============  ===  ====  =====  ======  ========  =========  ==========
 Test           Ch   QAM   Rate   Lock    MER reg   MER soft   Reference
 =============  ===  ====  =====  ======  ========  =========  ==========
-mer_cl1_ci     0    256   7      4,097   30.62     30.55      30.80
+mer_cl1_ci     0    256   7      never   23.71     \-         31.02
 mer_cl1_ci     1    64    7      3,073   30.68     30.78      31.00
 mer_cl1_ci     2    256   1      5,121   31.04     30.70      30.96
 mer_cl1_ci     3    64    1      3,073   31.05     30.95      31.22
-mer_cl2_ci     0    256   7      never   23.36     \-         23.18
+mer_cl2_ci     0    256   7      never   23.86     \-         23.15
 mer_cl2_ci     1    64    7      3,073   30.86     30.72      31.07
 mer_cl2_ci     2    256   1      6,145   30.62     30.60      30.90
 mer_cl2_ci     3    64    1      3,073   30.86     30.88      31.08
-mer_cl3_ci     0    256   7      never   23.62     \-         23.30
+mer_cl3_ci     0    256   7      never   23.58     \-         22.96
 mer_cl3_ci     1    64    7      3,073   30.80     30.74      31.08
 mer_cl3_ci     2    256   1      10,241  30.86     30.54      30.88
 mer_cl3_ci     3    64    1      4,097   30.56     30.84      31.15
-mer_refl_ci    0    256   7      never   23.06     \-         22.31
+mer_refl_ci    0    256   7      never   22.98     \-         22.59
 mer_refl_ci    1    64    7      3,073   30.62     30.55      30.79
 mer_refl_ci    2    256   1      7,169   30.50     30.40      30.72
 mer_refl_ci    3    64    1      3,073   30.86     30.87      31.09
-mer_micro_ci   0    256   7      never   23.81     \-         23.08
+mer_micro_ci   0    256   7      never   23.77     \-         22.84
 mer_micro_ci   1    64    7      3,073   29.88     29.84      30.22
 mer_micro_ci   2    256   1      5,121   30.62     30.69      30.97
 mer_micro_ci   3    64    1      3,073   31.40     31.01      31.20
 =============  ===  ====  =====  ======  ========  =========  ==========
 
-Sixteen of the 20 channels lock within their bounds, every 64-QAM channel
-by 4,097 symbols and every 256-QAM channel at 1 MBd by 10,241. The four
-256-QAM channels at 7 MBd under CableLabs 2, CableLabs 3, the reflection and
-the micro-reflection never lock within the 30,000 symbols of the CI run. On
-the model (``model_run`` of ``harness.mk`` with ``--settle 16384``) over the
-whole case, CableLabs 2 locks after 47,105 symbols, the micro-reflection
-after 59,393, and the other two never. The MER register of channel 3 of
-``mer_cl3_ci`` reads 0.59 dB below the reference, one window at the end of
-the run, while its soft MER is 0.31 dB below. Every other locked channel is
-within 0.5 dB on both. ``mer_cl1_ci`` meets every target and is in group ci.
+Fifteen of the 20 channels lock within their bounds, every 64-QAM channel
+by 4,097 symbols and every 256-QAM channel at 1 MBd by 10,241. The five
+256-QAM channels at 7 MBd never lock within the 30,000 symbols of the CI
+run, and the floating-point receiver converges on CableLabs 1 alone there.
+On the model (``model_run`` of ``harness.mk`` with ``--settle 16384``) over
+the whole case, CableLabs 1 locks after 36,865 symbols, CableLabs 2 after
+50,177 and CableLabs 3 after 53,249, each after one fall-back to ACQUIRE,
+and the reflection and the micro-reflection never. The MER register of
+channel 3 of ``mer_cl3_ci`` reads 0.59 dB below the reference, one window at
+the end of the run, while its soft MER is 0.31 dB below. Every other locked
+channel is within 0.5 dB on both. The five tests are in group known.
 
 With main tap 4 at 256-QAM and 7 MBd the model locks all 20 channels, and
 with main tap 8 and DFE_CMA_SHIFT 13 it locks 256-QAM at 7 MBd under
