@@ -431,42 +431,47 @@ routed layout and GDS. The settings of every block come from
 design is laid out as one block, with the nine units kept as modules from
 synthesis to the routed netlist, so that each routed unit can be proved
 against its RTL in place. Setup is repaired at the slow corner (WC) and hold
-at the fast corner (BC), and both are checked at both corners. The RAM macros
-are placed with a 2 um halo from the platform's LEF and Liberty views. The
-core is sized for 40 % utilisation, because at 45 % the router left M4
-spacing faults against the power straps beside one RAM macro.
+at the fast corner (BC) with a margin of 5 ps, and both are repaired again on
+the extracted wires of the detailed route and checked at both corners. Each
+unit has a clock root buffer ahead of the clock tree. The memory macros are
+placed with a 2 um halo from the platform's LEF and Liberty views. The core
+is sized for 40 % utilisation, because at 45 % the router left M4 spacing
+faults against the power straps beside one RAM macro.
 
 A block passes when the flow finishes, every signal net has a wire, the
 router's wiring check finds no open, the router's DRC report is empty, every
 supply shape and pin of the cells and macros is connected to the power grid
-with every planned grid via placed, and no worst setup or hold slack at WC or
-BC is negative. ``syn/pnr/pnr_report.py`` prints these figures for every
-block and fails on a miss or on a figure that is missing or cannot be read.
-The routed netlist of a block that finishes is copied to
-``build/pnr/BLOCK/routed.v`` for the equivalence check.
+with every planned grid via placed, every top-level net of the routed netlist
+has exactly one driver, and no worst setup or hold slack at WC or BC is
+negative. A block that did not run, or whose synthesis failed, fails the
+check, and the results of an earlier run are removed before a block starts.
+``syn/pnr/pnr_report.py`` prints these figures for every block and fails on a
+miss or on a figure that is missing or cannot be read. The routed netlist of
+a block that finishes is copied to ``build/pnr/BLOCK/routed.v`` for the
+equivalence check.
 
 The table below gives the figures of the last layout that ``make pnr``
-measured and the revision of the RTL that it was run on. Cells exclude taps,
-end caps and fillers, and the area includes the 18 RAM macros.
+measured, on the RTL of this revision. Cells exclude taps, end caps and
+fillers, and the area includes the 19 memory macros (18 RAMs and one
+register file).
 
 ==============================  ============================================
 Figure                          ``tqm_top``
 ==============================  ============================================
-RTL revision                    6173629
-Verdict                         fail, hold at BC on one data pin of an
-                                equalizer line RAM
-Cells after routing             602,661
-Hold buffers                    104,040
-RAM macros                      18
-Cell and macro area             107,014 um^2
-Utilisation                     44.8 %
-Worst setup slack, WC           +74.9 ps
-Worst hold slack, WC            +5.8 ps
-Worst setup slack, BC           +535.5 ps
-Worst hold slack, BC            -0.6 ps
+Verdict                         pass
+Cells after routing             623,572
+Hold buffers                    90,920
+Memory macros                   19
+Cell and macro area             111,781 um^2
+Utilisation                     43.9 %
+Worst setup slack, WC           +2.9 ps
+Worst hold slack, WC            +34.4 ps
+Worst setup slack, BC           +436.1 ps
+Worst hold slack, BC            +16.2 ps
 Router DRC violations           0
 Unrouted nets                   0
 Opens                           0
+Netlist net faults              0
 Power-grid faults               0
-Run time                        2,526 s on four cores
+Run time                        1,623 s on four cores
 ==============================  ============================================

@@ -87,7 +87,7 @@ The targets below stay outside CI because of their run time.
 | `make pnr` | synthesis with the units kept as modules, then place and route of the whole design under the stock ASAP7 flow, from `syn/pnr/config.mk` and `syn/tqm_top.sdc`, with a check of the routed figures and of the power grid |
 | `make eq`, `make eq-units` | equivalence of a netlist with the RTL, whole or unit by unit |
 | `make eq-routed` | equivalence of the routed netlist of `make pnr` with the RTL, unit by unit in place |
-| `make gate`, `make xreset-gate` | `smoke16` on the synthesized netlist against the model, and the reset-from-X test on the netlist |
+| `make gate`, `make xreset-gate` | `smoke16` on a netlist against the model, and the reset-from-X test on the netlist: the synthesized netlist of `make eq` by default, the routed one with `GATE_NETLIST=build/pnr/tqm_top/routed.v` |
 | `make test-top-long` | the long MER, SER, echo, pull-in and recovery cases on the design |
 | `make model-long` | the long recovery and pull-in cases on the bit-exact model alone |
 | `make model-jump`, `make jump-study` | the phase-jump cases on the bit-exact model, and the phase-jump rule on traces of the floating-point receiver |
@@ -99,15 +99,19 @@ The tools behind each step are listed in `tools/README.rst`.
 The whole design is laid out in one run, with the nine units of
 `make synth-area` kept as modules from synthesis to the routed netlist. The
 router adds no port to a unit and keeps every buffer, clock-tree cell and
-hold buffer on one side of a unit port. A unit output that the receiving
-unit does not read keeps its driver (`syn/pnr/keep_unit_outputs.tcl`),
-because the flow's removal of unread logic left 13 such ports undriven in a
-first run, and the checker refused the cut netlists. `make eq-routed` cuts the routed
-netlist into the same pieces as `make eq-units`: each unit in place under
-the routed top level, with the other eight units as black boxes, and the
-top level over all nine boxes. Each piece is proved against the RTL with the
-same boxes. On the layout of revision 6173629 the checker refused every piece (see Known
-Issues).
+hold buffer on one side of a unit port. Each unit gets a clock root buffer
+ahead of the tree (`syn/pnr/clock_roots.tcl`). A unit output that the
+receiving unit does not read keeps its driver
+(`syn/pnr/keep_unit_outputs.tcl`), and a unit input that nothing inside its
+unit reads is moved onto its driver's net before the netlist is written
+(`syn/pnr/unit_inputs.tcl`), because the router leaves both without a driver
+in the netlist that it writes with the units kept. The layout check counts
+every top-level net of that netlist without exactly one driver as a fault.
+`make eq-routed` cuts the routed netlist into the same pieces as
+`make eq-units`: each unit in place under the routed top level, with the
+other eight units as black boxes, and the top level over all nine boxes.
+Each piece is proved against the RTL with the same boxes, with the stages of
+the synthesis that made its reference as hints.
 
 This way was chosen over a layout of each unit on its own for two reasons.
 A unit synthesized as its own top takes the default widths of its interface
@@ -143,7 +147,7 @@ come from an older structure and were not rerun.
 | LMS lock, carrier at +-2.5% and +-5% of Rs, all five constellations, 1 and 7 MBd (6173629) | within 100,000 symbols | 26 of 40 channels: 16-QAM 8 of 8, 32-QAM 4 of 8, 64-QAM 8 of 8, 128-QAM 0 of 8, 256-QAM 6 of 8 | `make test-top-long`, `make model-long` (`pullin5_all_*`) |
 | LMS lock, carrier at +-18% of Rs, all five constellations, 1 and 7 MBd (6173629) | within 400,000 symbols | 11 of 20 channels: 16-QAM 4 of 4, 64-QAM 4 of 4, 256-QAM 3 of 4, 32 and 128-QAM 0 of 4 | `make model-long`, `make test-top-long` (`pullin18_all_7`, `pullin18_all_1`) |
 | MER cost of 100 kHz peak-to-peak 120 Hz FM, 256-QAM, 31.4 dB (6173629) | at most 1 dB | 7 MBd: 0.31 dB from the MER register, none from the soft outputs. 1 MBd: the channel with FM does not lock. Model | `make model-long` (`fm100k_7mbd`, `fm100k_1mbd`) |
-| Lock and MER on the five echo models of "Performance of a 256-QAM Demodulator/Equalizer in a Cable Environment" (Section 3.8.5), 64 and 256-QAM at 7 and 1 MBd, 31.4 dB | every channel within its lock bound, MER within 0.5 dB of the floating-point receiver | 15 of 20 channels lock (13 on the previous revision), at 3,073 to 10,241 symbols, with soft MER 0.18 to 0.36 dB below the receiver. 256-QAM at 7 MBd locks on no model within the run, and the receiver converges on none but CableLabs 1 there. The MER register of 64-QAM at 1 MBd with CableLabs 3 reads 0.59 dB below the receiver | `make test` (`mer_cl1_ci` to `mer_micro_ci`, group known) |
+| Lock and MER on the five echo models of "Performance of a 256-QAM Demodulator/Equalizer in a Cable Environment" (Section 3.8.5), 64 and 256-QAM at 7 and 1 MBd, 31.4 dB | every channel within its lock bound, MER within 0.5 dB of the floating-point receiver | 15 of 20 channels lock, at 3,073 to 10,241 symbols, with soft MER 0.18 to 0.36 dB below the receiver. 256-QAM at 7 MBd locks on no model within the run, and the receiver converges on none but CableLabs 1 there. The MER register of 64-QAM at 1 MBd with CableLabs 3 reads 0.59 dB below the receiver | `make test` (`mer_cl1_ci` to `mer_micro_ci`, group known) |
 | ACQUIRE with the blind DFE on echo channels, and a runaway DFE recursion | every beat equal to the model; a runaway recursion is caught as a divergence | every beat of `acq_echo_ci` equal to the model; in `dfe_runaway_ci` both channels count a divergence and COLD, and lock again once the presets are restored | `make test` (`acq_echo_ci`, `dfe_runaway_ci`) |
 | CableLabs 2 echo with the sweep, +-5% at 7 MBd | within 100,000 symbols | 256-QAM channels at +5% and -5% not locked within the run | `make test` (`echo_sweep_ci`, group known) |
 | Impulse bursts of 1 to 40 us at 20 dB while LOCKED | ridden through, erasures flagged | `impulse_ci` and `fm_impulse7_ci` (a 40 us burst at the steepest slope of 100 kHz FM at 7 MBd) stay LOCKED with every burst symbol flagged | `make test` (`impulse_ci`, `fm_impulse7_ci`) |
@@ -163,16 +167,16 @@ come from an older structure and were not rerun.
 | Output beats against the bit-exact model | every beat of every channel | every beat of the 45 top-level CI tests and of the 13 known tests matched | `make test` |
 | Ports in reset, an APB access that meets a reset, SNAP_STATUS through a capture | no port accepts or presents a transfer in any cycle of reset, a held access completes after the wait state, SNAP_STATUS shows BUSY or DONE throughout | `reset_access`: 11 rounds of resets in the setup and the access phase of a held IRQ_ENABLE write, idle and in mid-traffic, with and without a stalled output beat; `pready`, `irq`, `s_axis_tready` and `m_axis_tvalid` low in every cycle of reset, the write lands after the reset in all six held-write rounds. `snap_status`: 16 captures read back to back, every read shows BUSY or DONE. Every top-level test checks the four outputs in every cycle of reset | `make test` (`reset_access`, `snap_status`) |
 | Setup slack at 2083 ps, ASAP7 slow corner | no negative slack | +12.0 ps worst, on the equalizer lane products, no failing endpoint, 482,795 cells, 103,585 registers, 100,063 um^2 | `make synth` |
-| Layout at 2083 ps, whole design with the units kept, setup and hold at WC and BC, on the RTL of revision 6173629 | every net routed, no router DRC violation, no negative slack | missed by 0.6 ps of hold at BC on one RAM data pin, so `make pnr` fails (see Known Issues). 602,661 cells and 18 RAM macros, 107,014 um^2 at 44.8% utilisation; setup +74.9 ps (WC) and +535.5 ps (BC), hold -0.6 ps (BC) and +5.8 ps (WC); 0 DRC violations, 0 unrouted nets, 0 opens; 2,526 s on four cores of a shared host | `make pnr` |
-| Power grid of the layout (RTL of 6173629) | every supply pin of the cells and macros on the grid | every VDD and VSS shape and pin connected, no grid via left out, every RAM macro reached by at least 88 vias per supply net | `make pnr` |
-| Hold buffers of the layout (RTL of 6173629) | counted, with their cause | 104,040 buffers added by hold repair; by a one-in-20 sample of their paths, 85% between registers, 1.6% from data inputs, 1.1% from `rst_n`, none at a RAM pin, 12% on no timed path (see Known Issues) | `make pnr`, `make pnr-hold` |
-| Netlist equal to the RTL | each routed netlist proved | routed netlist of `make pnr` on the RTL of revision 6173629: not proved, all ten proofs refused by the checker (exit 3) because the routed netlist that the router writes with the units kept leaves a top-level net without its driver (see Known Issues). Synthesized netlists of revision 6173629: every unit proved in place with the other units as black boxes, and the top level over the nine unit boxes, 10 of 10. Neither was rerun on this revision. The flat netlist of 457,444 cells gave no answer within 2,400 s | `make eq-routed`, `make eq-units`, `make eq` |
-| Synthesized netlist against the model (6173629) | passes one top-level test | not rerun on this revision. On revision 6173629: `smoke16` in full, 644,268 cycles and 28,785 beats, every beat equal to the model, in 475 s | `make gate` |
-| Control outputs after a reset from X | every control output known | RTL of this revision and synthesized netlist of revision 6173629: 4,040 cycles after a one-edge reset, 7 reads, 25 beats, no X on any control output | `make test` (`xreset-rtl`), `make xreset-gate` |
-| Issue spacing and context isolation | proved | proved unbounded at 2 and 3 channels in CI, 22 property groups, 586 s; each proved property also runs as a concurrent assertion in the ctx unit testbench in both simulators | `make formal` |
+| Layout at 2083 ps, whole design with the units kept, setup and hold at WC and BC | every net routed, no router DRC violation, no negative slack | passes: 623,572 cells and 19 memory macros (18 RAMs, one register file), 111,781 um^2 at 43.9% utilisation; setup +2.9 ps (WC) and +436.1 ps (BC), hold +34.4 ps (WC) and +16.2 ps (BC); 0 DRC violations, 0 unrouted nets, 0 opens, every top-level net of the routed netlist with one driver; 1,623 s on four cores beside a CI run | `make pnr` |
+| Power grid of the layout | every supply pin of the cells and macros on the grid | every VDD and VSS shape and pin connected, no grid via left out, every memory macro reached by at least 44 vias per supply net | `make pnr` |
+| Hold buffers of the layout | counted, with their cause | 90,920 buffers added by hold repair, 14.6% of the cells; by a one-in-20 sample of their paths, 95.3% between registers, 3.3% from data inputs, 0.6% from `rst_n`, 0.7% on no timed path (see Known Issues) | `make pnr`, `make pnr-hold` |
+| Netlist equal to the RTL | each routed netlist proved | routed netlist of `make pnr`: every unit proved in place with the other units as black boxes, and the top level over the nine unit boxes, 10 of 10 in 1,196 s. The flat netlist of 457,444 cells gave no answer within 2,400 s on an earlier revision and was not rerun (see Known Issues) | `make eq-routed`, `make eq` |
+| Routed netlist against the model | passes one top-level test | routed netlist of `make pnr`: `smoke16` in full, 644,268 cycles and 28,785 beats, every beat equal to the model, in 1,485 s | `make gate GATE_NETLIST=build/pnr/tqm_top/routed.v` |
+| Control outputs after a reset from X | every control output known | RTL and routed netlist of `make pnr`: 4,040 cycles after a one-edge reset, 7 reads, 25 beats, no X on any control output | `make test` (`xreset-rtl`), `make xreset-gate GATE_NETLIST=build/pnr/tqm_top/routed.v` |
+| Issue spacing and context isolation | proved | proved unbounded at 2 and 3 channels in CI, 22 property groups, 848 s in the CI run below; each proved property also runs as a concurrent assertion in the ctx unit testbench in both simulators | `make formal` |
 | Line and branch coverage of `rtl/` | 90% and every cover point | 98.4% of lines (1,335 of 1,357), 95.7% of branches (815 of 852), every cover point hit. The 17 missed lines of the sequencer are the arms of its cosine table, a function called from continuous assignments | `make coverage` |
 | Mutant table, 30 rows | every fault caught, at most two waived | 27 caught, 1 proved equivalent (M018, proof rerun on this revision), 2 waived | `make mutants` |
-| CI run time | aim of 30 minutes | 2,984 s for `make ci` in a full `.ci/run` on a clean clone of revision 59a7216 with an empty HOME, on the 8-core host with `CI_JOBS=4` beside a layout run: lint 16 s, test 1,875 s (62 results and 13 known, all passing), elab 2 s, formal 586 s, coverage 3 s, mutants 502 s. The coverage step failed there on an exclusion that named a line the snapshot fix had moved; after the fix (f09ed2a) the step passed on the same data. Over the aim | `.ci/run` |
+| CI run time | aim of 30 minutes | 3,934 s for `make ci` in a full `.ci/run` on a clean clone of this revision's RTL and tests with an empty HOME, on the 8-core host with `CI_JOBS=4` and `TOP_JOBS=2` beside the layout, equivalence and gate-level runs: lint 25 s, test 2,496 s (62 results and 13 known, all passing), elab 1 s, formal 848 s, coverage 4 s, mutants 560 s. Over the aim | `.ci/run` |
 
 The area of each unit is given below, from `make synth-area` on revision
 6173629 and on revision 2ed81ec, which keeps the units apart and so totals
@@ -261,12 +265,15 @@ targets that each of them missed.
   freeze under 1 MBd FM is therefore untested.
 - At 256-QAM and 7 MBd no echo model locks within the 30,000 symbols of
   `mer_cl1_ci` to `mer_micro_ci`. The floating-point receiver converges
-  there on CableLabs 1 only. The other 15 echo channels lock within their
-  bounds. The main tap at 7 MBd is 12 for 256-QAM, which leaves 1.5 symbols
-  of FFE behind the main path, because the flat channel sets it: on the
-  model main tap 10 locks CableLabs 1 after 4,097 symbols but costs 0.15 to
-  0.3 dB of MER on AWGN and misses `mer256_ci`, and main tap 4 locks all
-  five models but loses more than 1 dB against theory on `ser256_ci`. The
+  there on CableLabs 1 only. Over the whole 60,000 symbols of each case the
+  model locks CableLabs 1 to 3 after 36,865 to 53,249 symbols and the
+  reflection and the micro-reflection never. The other 15 echo channels
+  lock within their bounds. The main tap at 7 MBd is 12 for 256-QAM, which
+  leaves 1.5 symbols of FFE behind the main path, because the flat channel
+  sets it: on the model main tap 10 locks CableLabs 1 after 4,097 symbols
+  but costs 0.15 to 0.3 dB of MER on AWGN and misses `mer256_ci`, and main
+  tap 4 locks all five models but loses more than 1 dB against theory on
+  `ser256_ci`. The
   blind DFE does not yet cancel the late echoes fast enough at 256-QAM, and
   the other constellations use main tap 4 at 7 MBd. In `mer_cl3_ci` the
   MER register of 64-QAM at 1 MBd also reads 0.59 dB below the receiver,
@@ -361,49 +368,25 @@ targets that each of them missed.
   possible in the coarse mixer, the Farrow interpolator, the CMA
   deviation, the derotator, the sequencer and the phase-jump detector, none
   of them within 90 ps of failing in the last run.
-- The layout flow was run on the RTL of revision 6173629, not on this
-  revision. It misses hold at BC by 0.6 ps on one data pin of an equalizer
-  line RAM (`wd_in[197]`), fed from an equalizer register through one
-  inverter against the macro's 50 ps hold time, so `make pnr` fails. Hold
-  repair adds 104,040 buffers, 17% of the cells of the layout (82,559 of them
-  at the clock-tree stage, for 21,398 endpoints). `make pnr-hold` read the
-  earliest path through every twentieth of them: 4,426 of 5,202 lie between
-  two registers, mostly inside one unit, where the capturing register's
-  clock comes a median 25 ps (at most 292 ps) after the launching one; 85
-  come from data inputs and 58 from `rst_n`, whose 20 ps minimum input delay
-  is taken against the clock at the port while the registers see it through
-  a tree of 526 to 547 ps; none ends at a RAM pin; 633 lie on no timed path.
-  The count therefore comes from the many short register-to-register paths
-  of the pipeline at the fast corner, not from the ports or the reset. A
-  first layout of the same flow, with another macro placement, had a tree
-  of 332 to 593 ps with 261 ps of skew and 44,418 hold buffers, and met hold
-  with +11.5 ps. Why the balanced tree of this run needs more than twice as
-  many has not been analysed.
-- The power grid was first short of vias beside the RAM macros. The macro
-  grids of the kit keep a 2 um halo, and a VSS strap that lay partly inside
-  the halo of one macro lost 47 of its vias down to the M2 rails. In another
-  placement an M5 strap lay across the edge of one macro and its 61 vias to
-  the macro's M4 supply pins could not be made, as the earlier flat layout
-  reported. The macro grid now has no halo, and each macro is moved sideways
-  by less than half a strap pitch so that no strap crosses its edges
-  (`syn/pnr/grid.tcl`, `syn/pnr/macro_snap.tcl`). No IR-drop analysis has
-  been run.
-- No netlist of a layout is proved equal to the RTL. `make eq-routed` was
-  run on the routed netlist of `make pnr` on the RTL of revision 6173629, and the checker
-  refused every one of its ten cut netlists (exit 3) because a top-level net
-  that feeds the `slot.slot` inputs of the units has no driver in the
-  netlist. The router rebuffered that bit of the context store's output in
-  the top level, and the netlist that it writes with the units kept leaves
-  the end of the new buffer chain unconnected to the net that the units
-  read, while the layout's own checks report no open and no unrouted net. A first
-  layout had also left 13 unit outputs that the receiving unit does not
-  read without a driver; `syn/pnr/keep_unit_outputs.tcl` cured that. The
-  fix still to be made is to write the unit netlists from the router's flat
-  connectivity, or to stop rebuffering across unit ports. The flat netlist
-  gave no answer within the budget in three runs: with no reset (3,641 s,
-  after the host ran out of memory), with the reset held for one edge
-  (2,280 s) and with unset registers chosen after reset (2,400 s). A unit
-  synthesized as its own top takes the default interface widths (8-bit
+- The layout meets setup at WC by +2.9 ps only, on the write address of the
+  first bank of the context store's input buffer, with the configuration
+  registers of the APB register block next (+8.4 ps). Hold repair adds 90,920
+  buffers, 14.6% of the cells of the layout. `make pnr-hold` read the
+  earliest path through every twentieth of them: 4,332 of 4,546 lie between
+  two registers, where the capturing register's clock comes a median 21 ps
+  (at most 41 ps) after the launching one, 152 come from data inputs, 28
+  from `rst_n` and 34 lie on no timed path. The count therefore comes from
+  the many short register-to-register paths of the pipeline at the fast
+  corner, not from the ports or the reset.
+- No IR-drop analysis has been run on the power grid.
+- The flat netlist is not proved equal to the RTL. The checker gave no
+  answer on it within its budget in three runs on an earlier revision: with
+  no reset (3,641 s, after the host ran out of memory), with the reset held
+  for one edge (2,280 s) and with unset registers chosen after reset
+  (2,400 s). The routed netlist is proved unit by unit instead, and each of
+  those proofs needs the stages of its own piece's synthesis as hints:
+  without them the checker gave no answer on `tqm_car` within 3,620 s. A
+  unit synthesized as its own top takes the default interface widths (8-bit
   context segments), so unit layouts from `make pnr PNR_BLOCKS=...` do not
   represent the design's units.
 - A failing group of the context-store proof ends without a trace, because
