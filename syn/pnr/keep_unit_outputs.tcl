@@ -2,6 +2,8 @@
 # keep_unit_outputs.tcl : keep unit outputs that nothing reads
 # =============================================================================
 
+source [file join [file dirname [info script]] unit_ports.tcl]
+
 # The flow removes logic whose outputs nothing reads. A unit output that the
 # receiving unit does not read would lose its driver, and the routed unit
 # would then differ from its RTL at its own port. The driver of every net
@@ -45,9 +47,7 @@ proc read_outside_unit {modnet} {
     }
   }
   foreach pin [$modnet getModITerms] {
-    set inner [$pin getChildModNet]
-    if {[[$pin getChildModBTerm] getIoType] eq "INPUT" && $inner ne "NULL" &&
-        [llength [$inner getITerms]] > 0} {
+    if {[unit_pin_is_input $pin] && [llength [unit_pin_cells $pin]] > 0} {
       return 1
     }
   }
@@ -55,21 +55,14 @@ proc read_outside_unit {modnet} {
 }
 
 set kept 0
-foreach unit_inst [[[ord::get_db_block] getTopModule] getChildren] {
-  foreach pin [$unit_inst getModITerms] {
-    set inner [$pin getChildModNet]
-    if {[[$pin getChildModBTerm] getIoType] ne "OUTPUT" || $inner eq "NULL"} {
-      continue
-    }
-    if {[$pin getModNet] ne "NULL" && [read_outside_unit [$pin getModNet]]} {
-      continue
-    }
-    foreach iterm [$inner getITerms] {
-      set driver [$iterm getInst]
-      if {[$iterm isOutputSignal] && ![$driver isDoNotTouch]} {
-        $driver setDoNotTouch 1
-        incr kept
-      }
+foreach pin [unit_output_pins] {
+  if {[$pin getModNet] ne "NULL" && [read_outside_unit [$pin getModNet]]} {
+    continue
+  }
+  foreach driver [unit_pin_drivers $pin] {
+    if {![$driver isDoNotTouch]} {
+      $driver setDoNotTouch 1
+      incr kept
     }
   }
 }

@@ -13,22 +13,11 @@
 # net without a driver on the net of its recorded driver before the netlist
 # is written.
 
+source [file join [file dirname [info script]] unit_ports.tcl]
+
 # -----------------------------------------------------------------------------
 # Ends of a top-level net
 # -----------------------------------------------------------------------------
-proc unit_pin_is_input {pin} {
-  return [expr {[[$pin getChildModBTerm] getIoType] eq "INPUT"}]
-}
-
-# Cells inside the unit on the net of one of its pins
-proc unit_pin_cells {pin} {
-  set inner [$pin getChildModNet]
-  if {$inner eq "NULL"} {
-    return {}
-  }
-  return [$inner getITerms]
-}
-
 # Drivers of a top-level net, each as {port NAME}, {unit INSTANCE PIN} or
 # {cell INSTANCE PIN}
 proc top_net_drivers {modnet} {
@@ -186,13 +175,8 @@ proc unit_net_faults {} {
         continue
       }
       set inner [$pin getChildModNet]
-      set driven 0
+      set driven [expr {[llength [unit_pin_drivers $pin]] > 0}]
       if {$inner ne "NULL"} {
-        foreach iterm [$inner getITerms] {
-          if {[$iterm isOutputSignal]} {
-            set driven 1
-          }
-        }
         foreach port [$inner getModBTerms] {
           if {[$port getIoType] eq "INPUT"} {
             set driven 1

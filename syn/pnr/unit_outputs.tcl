@@ -2,6 +2,8 @@
 # unit_outputs.tcl : drivers of unit outputs kept through the floorplan
 # =============================================================================
 
+source [file join [file dirname [info script]] unit_ports.tcl]
+
 # The floorplan stage removes logic whose outputs nothing reads, and with the
 # units kept as modules that reaches across unit ports. tqm_tim does not read
 # seg.rd_data[55:53], so the read path of those bits in the context store
@@ -11,18 +13,11 @@
 # runs and released after it, so that later steps may still size it.
 proc hold_unit_outputs {} {
   set held {}
-  foreach unit_inst [[[ord::get_db_block] getTopModule] getChildren] {
-    foreach pin [$unit_inst getModITerms] {
-      set inner [$pin getChildModNet]
-      if {[[$pin getChildModBTerm] getIoType] ne "OUTPUT" || $inner eq "NULL"} {
-        continue
-      }
-      foreach iterm [$inner getITerms] {
-        set inst [$iterm getInst]
-        if {[$iterm isOutputSignal] && ![$inst isDoNotTouch]} {
-          $inst setDoNotTouch 1
-          lappend held $inst
-        }
+  foreach pin [unit_output_pins] {
+    foreach driver [unit_pin_drivers $pin] {
+      if {![$driver isDoNotTouch]} {
+        $driver setDoNotTouch 1
+        lappend held $driver
       }
     }
   }
