@@ -237,13 +237,18 @@ On plain AWGN at zero carrier offset, at the Es/N0 of the SER tests and
 within 400 ppm of the nominal symbol rate, the first sweep position is the
 right one. A lock in the first attempt then takes the ACQUIRE time up to
 the hand-over plus the TRACK time up to the first window at the lock MER.
-The ACQUIRE time is bounded by the 2,048-symbol minimum and, at 16-, 64- and
-256-QAM, by the frequency detector's lock run. The following table gives
+The ACQUIRE time lasts at least the 2,048-symbol minimum and, at 16-, 64-
+and 256-QAM, the frequency detector's lock run. The following table gives
 the bound of a lock in the first attempt for each constellation, counted in
 symbols from the channel's first symbol in ACQUIRE to the first symbol with
 the state LOCKED. At 32- and 128-QAM the hand-over does not wait for the
 detector, so their bounds follow from the same terms as those of 16- and
-64-QAM.
+64-QAM. The bound holds when the blind equalizer reaches the hand-over MER
+within these terms. A slower blind equalizer lengthens ACQUIRE, with no
+fixed bound: a 64-QAM channel at 7 MBd and 23.7 dB stayed below the
+hand-over MER until symbol 13,312 and locked after 14,337 (bit-exact model,
+outside the make targets; the design agrees with it over the first 3,300
+symbols).
 
 =========  ====  ================
 Code       M     Lock time bound

@@ -142,7 +142,7 @@ come from an older structure and were not rerun.
 | MER, 256-QAM, 31.4 dB, 1 MBd at 20 Msps (0e8ee3e) | within 0.5 dB of the floating-point receiver (31.22 dB) | 30.91 dB (register), 30.84 dB (soft) over 40,007 locked symbols | `make test-top-long` (`mer256`) |
 | SER on AWGN, Fs/Rs 2.86, 16 channels each | agrees with theory | SER and implementation loss: 16-QAM 1.45e-3 (0.24 dB), 32-QAM 1.58e-3 (0.34 dB), 64-QAM 1.31e-3 (0.22 dB), 128-QAM 1.63e-3 (0.35 dB), 256-QAM at 30.1 dB 2.04e-3 (0.52 dB), each inside the 99% band of theory with the 1 dB allowance of the check | `make test` (`ser16_ci` to `ser256_ci`) |
 | SER on AWGN, Fs/Rs 2.86 and 20, 160,000 symbols per mode (0e8ee3e) | agrees with theory | at 2.86: 1.43e-3 (0.23 dB), 1.40e-3 (0.25 dB), 1.28e-3 (0.21 dB), 1.46e-3 (0.27 dB), 1.81e-3 (0.44 dB) for 16 to 256-QAM; at 20: 1.45e-3 (0.24 dB), 1.46e-3 (0.28 dB), 1.32e-3 (0.23 dB), 1.62e-3 (0.35 dB), 1.82e-3 (0.44 dB) | `make test-top-long` (`ser16_2p86` to `ser256_20`) |
-| Lock from a cold start on AWGN at zero offset | every channel within the sequencer chapter's bound of a lock in the first attempt (8,192, 8,192, 12,288, 12,288 and 16,384 symbols for 16 to 256-QAM), plus the failed attempt for each fall-back to ACQUIRE | 80 of 80 channels, at most 3,073, 4,097, 5,121, 9,217 and 12,289 symbols | `make test` (`ser16_ci` to `ser256_ci`) |
+| Lock from a cold start on AWGN at zero offset | every channel within the sequencer chapter's bound of a lock in the first attempt (8,192, 8,192, 12,288, 12,288 and 16,384 symbols for 16 to 256-QAM), which holds when the blind equalizer reaches the hand-over MER within the chapter's terms, plus the failed attempt for each fall-back to ACQUIRE. A slower blind equalizer lengthens the first attempt with no fixed bound (the chapter gives a 64-QAM channel of the bit-exact model that locked after 14,337 symbols) | 80 of 80 channels, at most 3,073, 4,097, 5,121, 9,217 and 12,289 symbols | `make test` (`ser16_ci` to `ser256_ci`) |
 | LMS lock, 64 and 256-QAM at -4% to +5% of Rs, 7 MBd, sweep on | within 100,000 symbols | 16 of 16 channels, at 3,073 to 37,148 symbols | `make test` (`pullin_ci`) |
 | LMS lock, carrier at +-2.5% and +-5% of Rs, all five constellations, 1 and 7 MBd (6173629) | within 100,000 symbols | 26 of 40 channels: 16-QAM 8 of 8, 32-QAM 4 of 8, 64-QAM 8 of 8, 128-QAM 0 of 8, 256-QAM 6 of 8 | `make test-top-long`, `make model-long` (`pullin5_all_*`) |
 | LMS lock, carrier at +-18% of Rs, all five constellations, 1 and 7 MBd (6173629) | within 400,000 symbols | 11 of 20 channels: 16-QAM 4 of 4, 64-QAM 4 of 4, 256-QAM 3 of 4, 32 and 128-QAM 0 of 4 | `make model-long`, `make test-top-long` (`pullin18_all_7`, `pullin18_all_1`) |
